@@ -9,12 +9,13 @@ RTL := $(shell cat $(RTL_F))
 NPROC := $(shell nproc)
 
 VERILATOR ?= verilator
-VSIM := $(VERILATOR) --binary --assert --timing -j $(NPROC) -Wno-fatal --x-initial unique --x-assign unique
+VFLAGS ?=
+VSIM := $(VERILATOR) --binary --assert --timing -j $(NPROC) -Wno-fatal --x-initial unique --x-assign unique $(VFLAGS)
 MODEL_C := $(wildcard dv/model/*.c)
 TOP_TB_F := dv/top/vdf_tb.f
 CTRL_TB_F := dv/ctrl/tb_ctrl.f
 
-.PHONY: top-tb unpack-tb round-tb ctrl-tb
+.PHONY: top-tb unpack-tb round-tb mul-tb div-tb elem-tb ctrl-tb accuracy
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -76,6 +77,20 @@ $(BUILD)/round/vectors.txt: dv/unit/round/gen_round_vectors.py | $(BUILD)
 	python3 $< --out $@ --seed 1
 $(BUILD)/round/Vtb_round: $(RTL) dv/unit/round/tb_round.sv dv/unit/round/tb_round.f | $(BUILD)
 	$(VSIM) --top-module tb_round -Mdir $(BUILD)/round -f dv/unit/round/tb_round.f >$(BUILD)/round-tb.log
+
+# unit testbenches of the multiplier, divider and elementary unit
+define unit_tb
+$(1)-tb: $$(BUILD)/$(1)/Vtb_$(1) $$(BUILD)/$(1)/vectors.txt
+$$(BUILD)/$(1)/vectors.txt: dv/unit/$(1)/gen_$(1)_vectors.py | $$(BUILD)
+	mkdir -p $$(BUILD)/$(1)
+	python3 $$< --out $$@ --seed 1
+$$(BUILD)/$(1)/Vtb_$(1): $$(RTL) $$(wildcard dv/unit/$(1)/*.sv) dv/unit/$(1)/tb_$(1).f | $$(BUILD)
+	$$(VSIM) --top-module tb_$(1) -Mdir $$(BUILD)/$(1) -f dv/unit/$(1)/tb_$(1).f >$$(BUILD)/$(1)-tb.log
+endef
+$(foreach unit,mul div elem,$(eval $(call unit_tb,$(unit))))
+
+accuracy: top-tb
+	python3 dv/accuracy/run_accuracy.py --build $(BUILD)/accuracy --tb $(BUILD)/top/vdf_tb
 
 ctrl-tb: $(BUILD)/ctrl/tb_ctrl
 $(BUILD)/ctrl/tb_ctrl: $(RTL) $(shell cat $(CTRL_TB_F)) $(wildcard dv/ctrl/*.svh) | $(BUILD)

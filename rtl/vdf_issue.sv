@@ -71,7 +71,7 @@ module vdf_issue
   localparam int PTR_W = $clog2(IQ_DEPTH);
   localparam int KIND_W = $bits(kind_e);
   localparam int PIPE_W = $bits(pipe_e);
-  localparam int ENTRY_W = TAG_W + OPC_W + RND_W + (NUM_SRC + 1) * REG_W + INT_W + NUM_SRC + 5 +
+  localparam int ENTRY_W = TAG_W + OPC_W + RND_W + (NUM_SRC + 1) * REG_W + INT_W + NUM_SRC + 7 +
       KIND_W + PIPE_W + 1 + SEL_W;
   localparam int TAG_LSB = ENTRY_W - TAG_W;
 
@@ -94,6 +94,8 @@ module vdf_issue
   logic                   head_illegal;
   logic                   head_d128;
   logic                   head_bid;
+  logic                   head_src_d128;
+  logic                   head_src_bid;
   logic                   head_status;
   logic                   head_dst_en;
   logic    [  KIND_W-1:0] head_kind;
@@ -160,7 +162,7 @@ module vdf_issue
         (in_op == OP_SR_WRITE && i_op_int[SR_RMODE_LSB+:RND_W] > RND_W'(RM_ZERO)) ||
         !PIPES[op_pipe(in_op)];
     in_used = in_illegal ? '0 : op_sources(in_op);
-    in_wide_bid = !in_illegal && op_d128(in_op, i_op_format) && i_op_format[0] && in_used != '0;
+    in_wide_bid = !in_illegal && i_op_format[1] && i_op_format[0] && in_used != '0;
     in_int_bid = !in_illegal && (in_op == OP_CVT_FROM_S64 || in_op == OP_CVT_FROM_U64);
     if (in_wide_bid && in_used[2]) begin
       in_bid_last = SEL_W'(2);
@@ -183,6 +185,8 @@ module vdf_issue
     in_used,
     in_illegal,
     !in_illegal && op_d128(in_op, i_op_format),
+    !in_illegal && op_bid(in_op, i_op_format),
+    !in_illegal && i_op_format[1],
     !in_illegal && i_op_format[0],
     !in_illegal && (in_op == OP_SR_READ || in_op == OP_SR_WRITE),
     !in_illegal && op_writes_dst(in_op),
@@ -276,6 +280,8 @@ module vdf_issue
     head_illegal,
     head_d128,
     head_bid,
+    head_src_d128,
+    head_src_bid,
     head_status,
     head_dst_en,
     head_kind,
@@ -376,6 +382,8 @@ module vdf_issue
     head_ctl.op = opcode_e'(head_opcode);
     head_ctl.d128 = head_d128;
     head_ctl.bid = head_bid;
+    head_ctl.src_d128 = head_src_d128;
+    head_ctl.src_bid = head_src_bid;
     head_ctl.rmode = rmode_e'(head_round);
     if (head_round == RM_DYNAMIC) begin
       head_ctl.rmode = rmode_e'(i_status[SR_RMODE_LSB+:RND_W]);

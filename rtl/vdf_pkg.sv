@@ -55,8 +55,16 @@ package vdf_pkg;
   localparam int ELEM_LAT_D128 = 100;
   /* verilator lint_on UNUSEDPARAM */
 
-  // pipes present; operations of the others complete as illegal
+  // pipes present, one bit per pipe_e value; operations of the others complete as illegal
+`ifdef VDF_PIPES_BUILT
+  localparam logic [4:0] PIPES_BUILT = `VDF_PIPES_BUILT;
+`else
   localparam logic [4:0] PIPES_BUILT = 5'b00001;
+`endif
+
+  // multiplier array and borrowed passes
+  localparam int MUL_B_DIGITS = 17;
+  localparam int PROD_DIGITS = DIGITS + MUL_B_DIGITS;
 
   // round entry offset from the issue cycle, and the reservation horizon
   localparam int PIPE_BASE = ISSUE_LAT + UNPACK_LAT;
@@ -71,6 +79,8 @@ package vdf_pkg;
   typedef logic [COEF_W-1:0] coef_t;
   typedef logic [RCOEF_W-1:0] rcoef_t;
   typedef logic [FLAG_W-1:0] flags_t;
+  typedef logic [MUL_B_DIGITS*4-1:0] mul_b_t;
+  typedef logic [PROD_DIGITS*4-1:0] prod_t;
 
   typedef enum logic [OPC_W-1:0] {
     OP_ADD = 6'h00,
@@ -189,6 +199,8 @@ package vdf_pkg;
     opcode_e op;
     logic d128;
     logic bid;
+    logic src_d128;
+    logic src_bid;
     rmode_e rmode;
     logic dst_en;
     reg_t dst;
@@ -239,7 +251,16 @@ package vdf_pkg;
     logic data_exc;
     logic illegal;
     int_t int_val;
+    logic int_unsigned;
+    logic packed_high;
   } rnd_t;
+
+  // borrowed multiplier pass, an exact 34-by-17-digit product
+  typedef struct packed {
+    tag_t tag;
+    coef_t a;
+    mul_b_t b;
+  } pass_t;
 
   // vdf_round output, written to the CB and reported
   typedef struct packed {
@@ -341,11 +362,25 @@ package vdf_pkg;
     return kind == KIND_DEC || kind == KIND_PACKED;
   endfunction
 
-  // decimal128 timing class: the format, or a conversion to decimal128
+  // result format: the format field, or the side named by a conversion opcode
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic op_d128(opcode_e op, logic [FMT_W-1:0] fmt);
   /* verilator lint_on UNUSEDSIGNAL */
-    return fmt[1] || op == OP_CVT_D128DPD || op == OP_CVT_D128BID;
+    case (op)
+      OP_CVT_D64DPD, OP_CVT_D64BID: op_d128 = 1'b0;
+      OP_CVT_D128DPD, OP_CVT_D128BID: op_d128 = 1'b1;
+      default: op_d128 = fmt[1];
+    endcase
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic op_bid(opcode_e op, logic [FMT_W-1:0] fmt);
+  /* verilator lint_on UNUSEDSIGNAL */
+    case (op)
+      OP_CVT_D64DPD, OP_CVT_D128DPD: op_bid = 1'b0;
+      OP_CVT_D64BID, OP_CVT_D128BID: op_bid = 1'b1;
+      default: op_bid = fmt[0];
+    endcase
   endfunction
 
 endpackage

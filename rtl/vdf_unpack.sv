@@ -142,8 +142,8 @@ module vdf_unpack
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_lane
     vdf_unpack_lane u_lane (
         .i_raw        (s1_opnd_r[k]),
-        .i_d128       (s1_ctl_r.d128),
-        .i_bid        (s1_ctl_r.bid),
+        .i_d128       (s1_ctl_r.src_d128),
+        .i_bid        (s1_ctl_r.src_bid),
         .i_bid64_coef (bid64_coef[k]),
         .i_bid128_coef(bid128_coef[k]),
         .i_int        (k == 0 && s1_integer),
@@ -195,7 +195,7 @@ module vdf_unpack
     in_reads   = i_ctl.illegal ? '0 : op_sources(i_ctl.op);
     s1_reads   = s1_ctl_r.illegal ? '0 : op_sources(s1_ctl_r.op);
     for (int k = 0; k < NUM_SRC; k++) begin
-      s1_from_held[k] = s1_ctl_r.d128 && s1_ctl_r.bid && !s1_integer && s1_reads[k]
+      s1_from_held[k] = s1_ctl_r.src_d128 && s1_ctl_r.src_bid && !s1_integer && s1_reads[k]
           && !(shared_valid_r && shared_sel_r == 2'(k));
     end
   end
@@ -216,7 +216,7 @@ module vdf_unpack
 
   a_last_source_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_ctl.d128 && i_ctl.bid && in_reads != '0 |-> i_bid_en);
+    i_valid && i_ctl.src_d128 && i_ctl.src_bid && in_reads != '0 |-> i_bid_en);
 
   a_held_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -232,7 +232,7 @@ module vdf_unpack
 
   a_decimal64_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && !s1_ctl_r.d128 && !s1_integer && s1_reads[0]
+    s1_valid_r && !s1_ctl_r.src_d128 && !s1_integer && s1_reads[0]
     |-> decoded[0].coef[COEF_W-1:4*DIGITS_D64] == '0);
 
   a_reset_idle :

@@ -240,7 +240,7 @@
     in.illegal = !op_legal(in.opcode) || !fmt_legal(in.fmt) || !rmode_legal(in.rnd) ||
         (in.opcode == OP_SR_WRITE && in.imm[SR_RMODE_LSB+:3] > 3'd4);
     in.d128 = !in.illegal && op_d128(op, in.fmt);
-    in.bid = in.fmt[0];
+    in.bid = !in.illegal && op_bid(op, in.fmt);
     in.kind = in.illegal ? KIND_NONE : op_kind(op);
     in.dst_en = !in.illegal && op_writes_dst(op);
     in.rmode = (in.rnd == RM_DYNAMIC) ? spec_sr[SR_RMODE_LSB+:RND_W] : in.rnd;

@@ -1055,7 +1055,7 @@
         '{OP_QUANT, FMT_D128_BID, 13},
         '{OP_CVT_D64DPD, FMT_D64_BID, 9},
         '{OP_CVT_D128DPD, FMT_D64_DPD, 10},
-        '{OP_CVT_D64BID, FMT_D128_BID, 10},
+        '{OP_CVT_D64BID, FMT_D128_BID, 9},
         '{OP_SR_READ, FMT_D64_DPD, 10},
         '{6'h07, FMT_D128_BID, 10}
     };

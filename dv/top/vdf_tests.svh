@@ -250,7 +250,14 @@ class vdf_tests;
       "latency": test_latency();
       "throughput": test_throughput();
       "one": test_one();
-      default: core.fail($sformatf("unknown test %0s", name));
+      default: begin
+        bit found = 1'b0;
+        run_mul_test(found);
+        if (!found) run_div_test(found);
+        if (!found) run_cvt_test(found);
+        if (!found) run_elem_test(found);
+        if (!found) core.fail($sformatf("unknown test %0s", name));
+      end
     endcase
     finish();
   endtask
@@ -921,5 +928,10 @@ class vdf_tests;
     else
       $display("measure: sustained decimal64 FMA throughput not run, the multiplier is not built");
   endtask
+
+  `include "vdf_tests_mul.svh"
+  `include "vdf_tests_div.svh"
+  `include "vdf_tests_cvt.svh"
+  `include "vdf_tests_elem.svh"
 
 endclass

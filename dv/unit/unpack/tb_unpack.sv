@@ -163,6 +163,8 @@ module tb_unpack;
           record.ctl.op = opcode_e'(op);
           record.ctl.d128 = d128[0];
           record.ctl.bid = bid[0];
+          record.ctl.src_d128 = d128[0];
+          record.ctl.src_bid = bid[0];
           record.ctl.rmode = rmode_e'(rmode);
           record.ctl.dst_en = dst_en[0];
           record.ctl.dst = reg_t'(dst);

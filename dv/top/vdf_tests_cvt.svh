@@ -1,0 +1,6 @@
+  task run_cvt_test(output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
