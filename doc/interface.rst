@@ -316,7 +316,7 @@ Operations
    * - 18, 19, 1A, 1B
      - exp, ln, log10, 10^x
      - a
-     - correctly rounded elementary functions
+     - faithful elementary functions (see Elementary functions)
    * - 20 to 23
      - convert to decimal64 DPD, decimal64 BID, decimal128 DPD, decimal128 BID
      - a
@@ -346,7 +346,7 @@ Operations
      - ``i_op_int``
      - new status register, written at commit
 
-Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing. Until the multiply, divide, elementary and conversion pipes are built, their opcodes also complete as illegal operations.
+Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing. Until the divide, elementary and conversion pipes are built, their opcodes also complete as illegal operations.
 
 Arithmetic follows IEEE 754-2008 with the following choices.
 
@@ -359,6 +359,38 @@ Arithmetic follows IEEE 754-2008 with the following choices.
 * minNum and maxNum return the number when one source is a quiet NaN. Of two numerically equal sources, minimum returns the one first in the standard's totalOrder and maximum the other.
 * Quantize and rescale raise invalid when the target exponent is outside the format's range of exponents (decimal64 -398 to 369, decimal128 -6176 to 6111) or when the result would need more than p digits. They raise inexact when digits are dropped, and never overflow or underflow. Quantize with both sources infinite returns a, and with exactly one infinite raises invalid.
 * Round to integral gives exponent max(e, 0) and never underflows.
+* The preferred exponent of a product is the sum of the operands' exponents, of an FMA the smaller of that sum and the addend's exponent, of a quotient the dividend's exponent less the divisor's, and of a square root the operand's exponent halved and rounded toward negative infinity.
+* Remainder returns x - n*y, where n is the integer nearest x/y with ties to even. It is exact, its preferred exponent is the smaller of the two operands' exponents, and a zero remainder has the sign of x. The remainder of an infinity or by a zero is invalid, and remainder(x, infinity) of a finite x is x.
+* The square root of -0 is -0, and of any other negative operand is invalid. Division of a finite nonzero number by zero raises division by zero and returns an infinity with the exclusive-or of the signs. 0/0 and infinity/infinity are invalid.
+* When no source is a NaN, a product of zero and infinity is invalid, in a multiply and in an FMA, and so is an FMA that adds infinities of opposite sign.
+
+Elementary functions
+~~~~~~~~~~~~~~~~~~~~
+
+Exp, ln, log10 and 10^x return a faithful result. Let x be the exact value of the function. The result is x rounded in the operation's direction, or x rounded toward negative infinity, or x rounded toward positive infinity, each under the rules of this manual, and the flags are those of the same rounding. Under roundTiesToEven the result is the correctly rounded one for at least 99.9% of arguments. Every inexact result raises inexact.
+
+The following results are exact and raise no flag. Exp of a zero and 10^x of a zero are 1. Ln of 1 is +0. Log10 of 10^n and 10^x of an integer n are exact whenever the result is representable. An exact result takes the exponent closest to 0 that its coefficient allows (1 with exponent 0, 10^20 in decimal64 as 1000000000000000 with exponent 5, 10^-3 as 1 with exponent -3).
+
+.. list-table:: Special arguments
+   :header-rows: 1
+
+   * - Argument
+     - exp, 10^x
+     - ln, log10
+   * - +infinity
+     - +infinity
+     - +infinity
+   * - -infinity
+     - +0
+     - invalid
+   * - +0 or -0
+     - 1
+     - -infinity, division by zero
+   * - below zero
+     - rounded result
+     - invalid
+
+A zero result of exp or 10^x that underflows has the smallest exponent of the format. NaN arguments follow the NaN rule above.
 
 Compare
 ~~~~~~~
@@ -523,7 +555,7 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - 1 after its data
      - 1 after its data
 
-A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide or elementary result waits for a free one. The cycles in vdf_add are measured from ``u_add.i_valid`` to ``u_add.o_valid``.
+A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide or elementary result waits for a free one. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
 Throughput
 ----------
@@ -546,3 +578,7 @@ The testbench may observe these internal signals, whose names are kept stable.
      - status register
    * - ``u_add.i_valid``, ``u_add.i_upk.ctl.tag``, ``u_add.o_valid``, ``u_add.o_rnd.tag``
      - entry to and exit from vdf_add
+   * - ``u_mul``, ``u_div``, ``u_elem``, ``u_cvt``: ``i_valid``, ``i_upk.ctl.tag``, ``o_valid``, ``o_rnd.tag``
+     - entry to and exit from the other pipes, the exit being the cycle the record enters vdf_round
+   * - ``u_div.o_req``, ``u_elem.o_req``
+     - a divide or elementary result is ready and waits for a round slot

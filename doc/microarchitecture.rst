@@ -241,6 +241,101 @@ The high operand moves up until its leading digit is at the top of a window of p
 
 The holding line ``vdf_hold`` has ``HOLD_MAX`` slots. A record with hold d of 1 or more enters slot d-1 and moves down one slot per cycle, leaving from slot 0 exactly d cycles after it arrived. A hold of zero is a combinational path from the vdf_add output register into the first stage of vdf_round. Issue books distinct exit cycles, so an arrival never meets a waiting record, and assertions check it. A flush removes younger records as they are loaded into any stage of vdf_add or any slot. A record on the output of either unit in the flush cycle is removed by the next stage.
 
+vdf_mul
+-------
+
+vdf_mul takes one multiply or FMA per cycle and presents its rounding record 8 cycles later for decimal64 and 10 for decimal128. Its array multiplies the 34-digit coefficient of a by 17 digits of b in one pass. A decimal64 operation needs one pass. A decimal128 operation takes the array in two consecutive cycles, the high half of b first and the low half second, and the reservation table keeps the second cycle free. Borrowed passes of vdf_elem use the same array.
+
+Array
+~~~~~
+
+The multiples 2a, 4a and 5a are formed digit by digit, each digit from its own digit of a and at most the two digits below it, so no carry propagates. Each multiplier digit selects two partial products, one of 0, a, 4a and 5a and one of 0, 2a and 4a, which covers the digits 0 to 9 without recoding. A pass therefore has 34 partial products of 35 digits.
+
+The partial products are kept in BCD-4221, where every 4-bit pattern is a digit from 0 to 9. A 3:2 decimal carry-save adder applies binary full adders bit by bit, giving a sum digit and a carry digit of twice the weight. The carry digit is recoded to 5211 and shifted one bit left, which doubles it back into 4221 and moves the weight-5 bit into the digit above. The tree reduces 36 inputs to two in 8 levels. In the low pass of a decimal128 operation the two extra inputs are the vectors of the high pass, shifted up by 17 digits, so the second pass ends with the full 68-digit product. The two vectors are converted to BCD and added in two 34-digit halves in consecutive stages.
+
+Every vector in the tree is non-negative and the vectors sum to the product, so each one stays below 10^68 and the carry out of the top digit can be dropped.
+
+Addition
+~~~~~~~~
+
+Behind the array the product is added to the addend. A multiply adds zero at the product exponent. The term with the larger exponent moves up until its leading digit reaches the top of a window of 35 digits for decimal64 or 70 for decimal128, one digit lower for an effective addition so that the carry fits. The leading digit of the product is placed from the sum of the operand digit counts, which can be one too high, and the window leaves room for that. The other term moves down by the remaining distance, and the digits it loses set sticky. An effective subtraction with sticky set leaves out the +1 of the ten's complement, which subtracts one more unit in the last place and keeps the truncated difference exact.
+
+The adder is a compound adder that gives the sum and the sum plus one. A negative difference is the nine's complement of the plain sum, so no second carry chain is needed. Decimal64 uses the low 35 digits in one stage, and decimal128 adds the high 35 digits in a stage of its own. The last stage keeps the leading 36 digits of the result and folds the rest into sticky. A record with sticky set therefore has at least p+1 significant digits, and a record without it is exact. When the addend lies far below the product it contributes only sticky and possibly the extra unit of a subtraction, and when it lies far above, the product does the same to the addend.
+
+.. list-table:: vdf_mul stages for an operation entering in cycle c
+   :header-rows: 1
+
+   * - Stage
+     - Decimal64
+     - Decimal128
+     - Work
+   * - 1
+     - c
+     - c, c+1
+     - NaN, infinity and invalid rules, exponent sum and shift amounts, multiples of a
+   * - 2
+     - c+1
+     - c+1, c+2
+     - partial product selection, 8 carry-save levels, merge of the high pass
+   * - 3
+     - c+2
+     - c+3
+     - conversion to BCD, low 34 digits of the product
+   * - 4
+     - c+3
+     - c+4
+     - high 34 digits of the product
+   * - 5
+     - c+4
+     - c+5
+     - alignment of product and addend, sticky, nine's complement
+   * - 6
+     - c+5
+     - c+6
+     - low 35 digits of the sum
+   * - 7
+     -
+     - c+7
+     - high 35 digits of the sum
+   * - 8
+     - c+6
+     - c+8
+     - sign and magnitude, leading digit count
+   * - 9
+     - c+7
+     - c+9
+     - leading 36 digits, sticky, record assembly
+
+Stage 2 holds the partial product selection and all 8 carry-save levels, and no other stage holds more than one carry chain of up to 35 digits. The record is on the output register in c+8 or c+10. The two formats share stages 5, 6, 8 and 9. A decimal64 operation that would meet a decimal128 operation in stage 8 would also leave in the same cycle, which the reservation table does not allow, and an assertion checks it.
+
+.. list-table:: Rounding record from vdf_mul
+   :header-rows: 1
+
+   * - Operation
+     - Value
+     - ``pref_exp``
+   * - multiply
+     - exact product, or its leading 36 digits with sticky
+     - ea + eb
+   * - FMA
+     - exact a * b + c, or its leading digits with sticky
+     - min(ea + eb, ec)
+
+Special results
+~~~~~~~~~~~~~~~
+
+A NaN source gives the first signaling NaN in the order a, b, c, quieted, or else the first quiet NaN, with its sign and payload. A signaling NaN raises invalid. When no source is a NaN, 0 x infinity and an FMA that adds infinities of opposite sign give the default quiet NaN and raise invalid, so fma(0, infinity, qNaN) returns the quiet NaN without invalid. An exact zero result of an FMA whose product and addend have opposite signs is +0, or -0 under roundTowardNegative. Otherwise a zero takes the sign of the product. Overflow and underflow are left to vdf_round. The record exponent lies between -12421 and 12256, well inside its 16 bits.
+
+Borrowed passes
+~~~~~~~~~~~~~~~
+
+A pass that enters in cycle s runs through the array like a decimal64 multiply and waits in four registers, so ``o_pass_prod`` holds the exact 51-digit product in s+8. It takes no rounding and no CB entry.
+
+Flush
+~~~~~
+
+A flush removes every operation and pass younger than the flush tag, on the input in the arrival cycle and on every stage register, including the register that holds a decimal128 operation for its second pass. The output register in the flush cycle may still be valid, and vdf_round removes it.
+
 vdf_round
 ---------
 

@@ -11,6 +11,16 @@ rtl/vdf_bcd_add.sv
 rtl/vdf_align.sv
 rtl/vdf_add.sv
 rtl/vdf_hold.sv
+rtl/vdf_mul_pkg.sv
+rtl/vdf_mul_csa.sv
+rtl/vdf_mul_tree.sv
+rtl/vdf_mul_array.sv
+rtl/vdf_mul_compound.sv
+rtl/vdf_mul_sum.sv
+rtl/vdf_mul.sv
+rtl/vdf_div.sv
+rtl/vdf_elem.sv
+rtl/vdf_cvt.sv
 rtl/vdf_dpd_encode.sv
 rtl/vdf_bcd_to_bin.sv
 rtl/vdf_round.sv

@@ -97,10 +97,24 @@ module vdf_top
   upk_t                         upk;
   logic                         add_valid;
 
-  // add, holding line and round
+  // pipes, holding line and round
+  logic                         mul_valid;
+  logic                         div_valid;
+  logic                         elem_valid;
+  logic                         cvt_valid;
   logic                         add_out_valid;
   rnd_t                         add_out;
   logic   [2:0]                 add_out_hold;
+  logic                         hold_out_valid;
+  rnd_t                         hold_out;
+  logic                         mul_out_valid;
+  rnd_t                         mul_out;
+  logic                         cvt_out_valid;
+  rnd_t                         cvt_out;
+  logic                         div_out_valid;
+  rnd_t                         div_out;
+  logic                         elem_out_valid;
+  rnd_t                         elem_out;
   logic                         rnd_valid;
   rnd_t                         rnd_in;
   logic                         res_valid;
@@ -117,12 +131,19 @@ module vdf_top
   // commit side
   logic                         trap_valid;
 
-  // late results and borrowed passes, tied off until their pipes exist
-  /* verilator lint_off UNUSEDSIGNAL */
+  // late results and borrowed passes
+  logic                         div_req;
+  logic                         div_req_d128;
   logic                         div_grant;
+  logic                         elem_req;
+  logic                         elem_req_d128;
   logic                         elem_grant;
+  logic                         borrow_req;
   logic                         borrow_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         pass_in_valid;
+  pass_t                        pass_in;
+  logic                         pass_out_valid;
+  prod_t                        pass_out;
 
   vdf_issue u_issue (
     .i_clk             (i_clk),
@@ -165,13 +186,13 @@ module vdf_top
     .o_iss_opnd        (iss_opnd),
     .o_iss_bid_en      (iss_bid_en),
     .o_iss_bid_sel     (iss_bid_sel),
-    .i_div_req         (1'b0),
-    .i_div_d128        (1'b0),
+    .i_div_req         (div_req),
+    .i_div_d128        (div_req_d128),
     .o_div_grant       (div_grant),
-    .i_elem_req        (1'b0),
-    .i_elem_d128       (1'b0),
+    .i_elem_req        (elem_req),
+    .i_elem_d128       (elem_req_d128),
     .o_elem_grant      (elem_grant),
-    .i_borrow_req      (1'b0),
+    .i_borrow_req      (borrow_req),
     .o_borrow_grant    (borrow_grant)
   );
 
@@ -191,6 +212,10 @@ module vdf_top
 
   // pipe routing; illegal operations pass through vdf_add
   assign add_valid = upk_valid && (upk.ctl.illegal || op_pipe(upk.ctl.op) == PIPE_ADD);
+  assign mul_valid = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_MUL;
+  assign div_valid = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_DIV;
+  assign elem_valid = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_ELEM;
+  assign cvt_valid = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_CVT;
 
   vdf_add u_add (
     .i_clk             (i_clk),
@@ -212,9 +237,79 @@ module vdf_top
     .i_valid           (add_out_valid),
     .i_rnd             (add_out),
     .i_hold            (add_out_hold),
-    .o_valid           (rnd_valid),
-    .o_rnd             (rnd_in)
+    .o_valid           (hold_out_valid),
+    .o_rnd             (hold_out)
   );
+
+  vdf_mul u_mul (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_flush_valid     (i_flush_valid),
+    .i_flush_tag       (i_flush_tag),
+    .i_valid           (mul_valid),
+    .i_upk             (upk),
+    .i_pass_valid      (pass_in_valid),
+    .i_pass            (pass_in),
+    .o_pass_valid      (pass_out_valid),
+    .o_pass_prod       (pass_out),
+    .o_valid           (mul_out_valid),
+    .o_rnd             (mul_out)
+  );
+
+  vdf_div u_div (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_flush_valid     (i_flush_valid),
+    .i_flush_tag       (i_flush_tag),
+    .i_valid           (div_valid),
+    .i_upk             (upk),
+    .o_req             (div_req),
+    .o_req_d128        (div_req_d128),
+    .i_grant           (div_grant),
+    .o_valid           (div_out_valid),
+    .o_rnd             (div_out)
+  );
+
+  vdf_elem u_elem (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_flush_valid     (i_flush_valid),
+    .i_flush_tag       (i_flush_tag),
+    .i_valid           (elem_valid),
+    .i_upk             (upk),
+    .o_req             (elem_req),
+    .o_req_d128        (elem_req_d128),
+    .i_grant           (elem_grant),
+    .o_valid           (elem_out_valid),
+    .o_rnd             (elem_out),
+    .o_borrow_req      (borrow_req),
+    .i_borrow_grant    (borrow_grant),
+    .o_pass_valid      (pass_in_valid),
+    .o_pass            (pass_in),
+    .i_pass_valid      (pass_out_valid),
+    .i_pass_prod       (pass_out)
+  );
+
+  vdf_cvt u_cvt (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_flush_valid     (i_flush_valid),
+    .i_flush_tag       (i_flush_tag),
+    .i_valid           (cvt_valid),
+    .i_upk             (upk),
+    .o_valid           (cvt_out_valid),
+    .o_rnd             (cvt_out)
+  );
+
+  // The reservation table gives every round entry cycle to one pipe, so the
+  // records are merged by an and-or instead of a priority chain.
+  assign rnd_valid = hold_out_valid || mul_out_valid || div_out_valid || elem_out_valid ||
+                     cvt_out_valid;
+  assign rnd_in = ({$bits(rnd_t){hold_out_valid}} & hold_out) |
+                  ({$bits(rnd_t){mul_out_valid}} & mul_out) |
+                  ({$bits(rnd_t){div_out_valid}} & div_out) |
+                  ({$bits(rnd_t){elem_out_valid}} & elem_out) |
+                  ({$bits(rnd_t){cvt_out_valid}} & cvt_out);
 
   vdf_round u_round (
     .i_clk             (i_clk),
@@ -313,6 +408,9 @@ module vdf_top
                                           (o_mem_ready || !o_op_ready));
   endproperty
   a_dispatch_order: assert property (p_dispatch_order);
+
+  a_round_entry_single: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({hold_out_valid, mul_out_valid, div_out_valid, elem_out_valid, cvt_out_valid}));
 
   a_commit_lanes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmt_valid[1] |-> i_cmt_valid[0]);

@@ -2,7 +2,8 @@
 import re
 import sys
 
-UNITS = ["u_issue", "u_unpack", "u_add", "u_hold", "u_round", "u_retire", "u_lsq"]
+UNITS = ["u_issue", "u_unpack", "u_add", "u_hold", "u_mul", "u_div", "u_elem", "u_cvt", "u_round", "u_retire",
+         "u_lsq"]
 
 
 def unit_of(name):

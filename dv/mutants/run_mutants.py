@@ -80,7 +80,11 @@ def run_one(row, commands, build):
         lines = handle.readlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "line gone"
+        # edits above the line move it; a unique copy of its text is the same line
+        matches = [i for i, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            return ident, "line gone"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     with open(target, "w") as handle:

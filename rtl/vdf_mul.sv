@@ -1,0 +1,339 @@
+module vdf_mul
+  import vdf_pkg::*;
+  import vdf_mul_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush_valid,
+    input tag_t i_flush_tag,
+
+    input  logic  i_valid,
+    // the raw images and the integer operand are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  upk_t  i_upk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // borrowed pass
+    input  logic  i_pass_valid,
+    input  pass_t i_pass,
+    output logic  o_pass_valid,
+    output prod_t o_pass_prod,
+
+    output logic o_valid,
+    output rnd_t o_rnd
+);
+
+  localparam int PASS_DELAY = MUL_LAT_D64 - ARRAY_LAT;
+  localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
+  localparam int DIFF_W = EXP_W + 2;
+
+  function automatic logic flushed(tag_t tag);
+    return i_flush_valid && tag_older(i_flush_tag, tag);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] digit_count(coef_t coef);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < DIGITS; i++) if (coef[4*i+:4] != 4'd0) count = COUNT_W'(i + 1);
+    return count;
+  endfunction
+
+  // operand classes
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctl_t ctl;
+  dec_t a;
+  dec_t b;
+  dec_t c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fma;
+  logic a_snan;
+  logic b_snan;
+  logic c_snan;
+  logic a_nan;
+  logic b_nan;
+  logic c_nan;
+  logic a_inf;
+  logic b_inf;
+  logic c_inf;
+  logic a_zero;
+  logic b_zero;
+  logic prod_inf;
+  logic prod_sign;
+
+  assign ctl = i_upk.ctl;
+  assign a = i_upk.a;
+  assign b = i_upk.b;
+  assign c = i_upk.c;
+  assign fma = ctl.op == OP_FMA;
+  assign a_snan = a.cls == CLS_SNAN;
+  assign b_snan = b.cls == CLS_SNAN;
+  assign c_snan = fma && c.cls == CLS_SNAN;
+  assign a_nan = a_snan || a.cls == CLS_QNAN;
+  assign b_nan = b_snan || b.cls == CLS_QNAN;
+  assign c_nan = c_snan || (fma && c.cls == CLS_QNAN);
+  assign a_inf = a.cls == CLS_INF;
+  assign b_inf = b.cls == CLS_INF;
+  assign c_inf = fma && c.cls == CLS_INF;
+  assign a_zero = a.cls == CLS_ZERO;
+  assign b_zero = b.cls == CLS_ZERO;
+  assign prod_inf = a_inf || b_inf;
+  assign prod_sign = a.sign ^ b.sign;
+
+  // NaN, infinity and invalid results
+  logic   known;
+  cls_e   known_cls;
+  logic   known_sign;
+  flags_t known_flags;
+  coef_t  side_coef;
+
+  always_comb begin
+    known = 1'b1;
+    known_cls = CLS_QNAN;
+    known_sign = 1'b0;
+    known_flags = '0;
+    side_coef = '0;
+    if (a_nan || b_nan || c_nan) begin
+      known_flags[FLAG_INVALID] = a_snan || b_snan || c_snan;
+      if (a_snan || (a_nan && !b_snan && !c_snan)) begin
+        known_sign = a.sign;
+        side_coef  = a.coef;
+      end else if (b_snan || (b_nan && !c_snan)) begin
+        known_sign = b.sign;
+        side_coef  = b.coef;
+      end else begin
+        known_sign = c.sign;
+        side_coef  = c.coef;
+      end
+    end else if ((a_zero && b_inf) || (a_inf && b_zero) ||
+                 (prod_inf && c_inf && prod_sign != c.sign)) begin
+      known_flags[FLAG_INVALID] = 1'b1;
+    end else if (prod_inf) begin
+      known_cls  = CLS_INF;
+      known_sign = prod_sign;
+    end else if (c_inf) begin
+      known_cls  = CLS_INF;
+      known_sign = c.sign;
+    end else begin
+      known = 1'b0;
+      known_cls = CLS_FINITE;
+      known_sign = prod_sign;
+      side_coef = fma ? c.coef : '0;
+    end
+  end
+
+  // exponents and alignment
+  logic [COUNT_W-1:0] a_count;
+  logic [COUNT_W-1:0] b_count;
+  logic [COUNT_W-1:0] c_count;
+  logic [LEAD_W-1:0] prod_count;
+  logic [LEAD_W-1:0] hi_count;
+  exp_t prod_exp;
+  exp_t add_exp;
+  exp_t hi_exp;
+  exp_t lo_exp;
+  logic signed [DIFF_W-1:0] exp_diff;
+  logic signed [DIFF_W-1:0] distance_full;
+  shift_t distance;
+  shift_t window_top;
+  shift_t max_shift;
+  shift_t shift_hi;
+  shift_t shift_lo;
+  logic prod_is_hi;
+  logic eff_sub;
+  logic hi_zero;
+
+  always_comb begin
+    a_count = digit_count(a.coef);
+    b_count = digit_count(b.coef);
+    c_count = fma ? digit_count(c.coef) : '0;
+    if (a_count == '0 || b_count == '0) prod_count = '0;
+    else prod_count = LEAD_W'(a_count) + LEAD_W'(b_count);
+
+    // a multiply is aligned as an FMA whose addend is zero at the product exponent
+    prod_exp = a.exp + b.exp;
+    add_exp = fma ? c.exp : prod_exp;
+    exp_diff = DIFF_W'(prod_exp) - DIFF_W'(add_exp);
+    prod_is_hi = exp_diff >= 0;
+    distance_full = prod_is_hi ? exp_diff : -exp_diff;
+    distance = distance_full > DIFF_W'(DISTANCE_MAX) ? SHIFT_W'(DISTANCE_MAX) : SHIFT_W'(distance_full);
+    hi_exp = prod_is_hi ? prod_exp : add_exp;
+    lo_exp = prod_is_hi ? add_exp : prod_exp;
+
+    // the leading digit of the larger-exponent term goes to the top of the window, one digit
+    // lower for an effective addition so that the carry fits
+    eff_sub = fma && prod_sign != c.sign;
+    window_top = (ctl.d128 ? SHIFT_W'(WINDOW_DIGITS) : SHIFT_W'(HALF_DIGITS)) -
+        (eff_sub ? SHIFT_W'(0) : SHIFT_W'(1));
+    hi_count = prod_is_hi ? prod_count : LEAD_W'(c_count);
+    hi_zero = hi_count == '0;
+    max_shift = window_top - SHIFT_W'(hi_count);
+    if (hi_zero) begin
+      shift_hi = '0;
+      shift_lo = '0;
+    end else if (distance > max_shift) begin
+      shift_hi = max_shift;
+      shift_lo = distance - max_shift;
+    end else begin
+      shift_hi = distance;
+      shift_lo = '0;
+    end
+  end
+
+  mul_op_t op_nxt;
+
+  always_comb begin
+    op_nxt = '0;
+    op_nxt.tag = ctl.tag;
+    op_nxt.cb_idx = ctl.cb_idx;
+    op_nxt.dst_en = ctl.dst_en;
+    op_nxt.dst = ctl.dst;
+    op_nxt.kind = op_kind(ctl.op);
+    op_nxt.d128 = ctl.d128;
+    op_nxt.bid = ctl.bid;
+    op_nxt.rmode = ctl.rmode;
+    op_nxt.known = known;
+    op_nxt.cls = known_cls;
+    op_nxt.sign = known_sign;
+    op_nxt.flags = known_flags;
+    op_nxt.side_coef = side_coef;
+    op_nxt.prod_is_hi = prod_is_hi;
+    op_nxt.eff_sub = eff_sub;
+    op_nxt.hi_sign = prod_is_hi ? prod_sign : c.sign;
+    op_nxt.lo_sign = prod_is_hi ? c.sign : prod_sign;
+    op_nxt.shift_hi = shift_hi;
+    op_nxt.shift_lo = shift_lo;
+    op_nxt.exp = hi_zero ? lo_exp : hi_exp - EXP_W'(shift_hi);
+    op_nxt.pref_exp = (fma && add_exp < prod_exp) ? add_exp : prod_exp;
+  end
+
+  // second pass of a decimal128 operation, on the low half of b
+  logic    hold_valid_r;
+  mul_op_t hold_op_r;
+  coef_t   hold_a_r;
+  mul_b_t  hold_b_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_valid_r <= 1'b0;
+    else hold_valid_r <= i_valid && ctl.d128 && !flushed(ctl.tag);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      hold_op_r <= op_nxt;
+      hold_a_r  <= a.coef;
+      hold_b_r  <= b.coef[MUL_B_DIGITS*4-1:0];
+    end
+  end
+
+  // array input
+  logic       array_valid;
+  pass_kind_e array_kind;
+  mul_op_t    array_op;
+  coef_t      array_a;
+  mul_b_t     array_b;
+
+  always_comb begin
+    array_valid = i_valid;
+    array_kind  = ctl.d128 ? PASS_HIGH : PASS_SINGLE;
+    array_op    = op_nxt;
+    array_a     = a.coef;
+    array_b     = ctl.d128 ? b.coef[2*MUL_B_DIGITS*4-1:MUL_B_DIGITS*4] : b.coef[MUL_B_DIGITS*4-1:0];
+    if (hold_valid_r) begin
+      array_valid = 1'b1;
+      array_kind  = PASS_LOW;
+      array_op    = hold_op_r;
+      array_a     = hold_a_r;
+      array_b     = hold_b_r;
+    end else if (i_pass_valid) begin
+      array_valid  = 1'b1;
+      array_kind   = PASS_BORROWED;
+      array_op     = '0;
+      array_op.tag = i_pass.tag;
+      array_a      = i_pass.a;
+      array_b      = i_pass.b;
+    end
+  end
+
+  logic       prod_valid;
+  pass_kind_e prod_kind;
+  mul_op_t    prod_op;
+  wide_t      prod;
+
+  vdf_mul_array u_array (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_tag  (i_flush_tag),
+      .i_valid      (array_valid),
+      .i_kind       (array_kind),
+      .i_op         (array_op),
+      .i_a          (array_a),
+      .i_b          (array_b),
+      .o_valid      (prod_valid),
+      .o_kind       (prod_kind),
+      .o_op         (prod_op),
+      .o_prod       (prod)
+  );
+
+  // product plus addend, then the record
+  vdf_mul_sum u_sum (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_tag  (i_flush_tag),
+      .i_valid      (prod_valid && prod_kind != PASS_BORROWED),
+      .i_op         (prod_op),
+      .i_prod       (prod),
+      .o_valid      (o_valid),
+      .o_rnd        (o_rnd)
+  );
+
+  // borrowed products wait out the rest of the multiply latency
+  logic  pass_valid_r[PASS_DELAY];
+  tag_t  pass_tag_r  [PASS_DELAY];
+  prod_t pass_prod_r [PASS_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < PASS_DELAY; i++) pass_valid_r[i] <= 1'b0;
+    end else begin
+      pass_valid_r[0] <= prod_valid && prod_kind == PASS_BORROWED && !flushed(prod_op.tag);
+      for (int i = 1; i < PASS_DELAY; i++) begin
+        pass_valid_r[i] <= pass_valid_r[i-1] && !flushed(pass_tag_r[i-1]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pass_tag_r[0]  <= prod_op.tag;
+    pass_prod_r[0] <= prod[PROD_DIGITS*4-1:0];
+    for (int i = 1; i < PASS_DELAY; i++) begin
+      pass_tag_r[i]  <= pass_tag_r[i-1];
+      pass_prod_r[i] <= pass_prod_r[i-1];
+    end
+  end
+
+  assign o_pass_valid = pass_valid_r[PASS_DELAY-1];
+  assign o_pass_prod  = pass_prod_r[PASS_DELAY-1];
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_pass_valid));
+
+  // the reservation table keeps the second input cycle of a decimal128 operation free
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r |-> !i_valid && !i_pass_valid);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !ctl.illegal && op_pipe(
+      ctl.op
+  ) == PIPE_MUL);
+
+  // one result per cycle over both outputs
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_pass_valid));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_pass_valid}));
+
+  // a borrowed product has 51 digits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prod_valid && prod_kind == PASS_BORROWED |-> prod[WIDE_W-1:PROD_DIGITS*4] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,60 @@
+package vdf_mul_pkg;
+
+  import vdf_pkg::*;
+
+  // array widths
+  localparam int MULTIPLE_DIGITS = DIGITS + 1;
+  localparam int MULTIPLE_W = MULTIPLE_DIGITS * 4;
+  localparam int WIDE_DIGITS = 2 * DIGITS;
+  localparam int WIDE_W = WIDE_DIGITS * 4;
+  localparam int NUM_PP = 2 * MUL_B_DIGITS;
+  localparam int ARRAY_LAT = 4;
+
+  // addition window behind the array
+  localparam int WINDOW_DIGITS = WIDE_DIGITS + 2;
+  localparam int WINDOW_W = WINDOW_DIGITS * 4;
+  localparam int HALF_DIGITS = WINDOW_DIGITS / 2;
+  localparam int HALF_W = HALF_DIGITS * 4;
+  localparam int SHIFT_W = 8;
+  localparam int COUNT_W = 6;
+  localparam int LEAD_W = 7;
+
+  typedef logic [MULTIPLE_W-1:0] multiple_t;
+  typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+
+  // what a pass through the array is for
+  typedef enum logic [1:0] {
+    PASS_BORROWED = 2'd0,
+    PASS_SINGLE = 2'd1,
+    PASS_HIGH = 2'd2,
+    PASS_LOW = 2'd3
+  } pass_kind_e;
+
+  // operation fields that ride beside the array
+  typedef struct packed {
+    tag_t tag;
+    cb_idx_t cb_idx;
+    logic dst_en;
+    reg_t dst;
+    kind_e kind;
+    logic d128;
+    logic bid;
+    rmode_e rmode;
+    logic known;
+    cls_e cls;
+    logic sign;
+    flags_t flags;
+    coef_t side_coef;
+    logic prod_is_hi;
+    logic eff_sub;
+    logic hi_sign;
+    logic lo_sign;
+    shift_t shift_hi;
+    shift_t shift_lo;
+    exp_t exp;
+    exp_t pref_exp;
+  } mul_op_t;
+
+endpackage

@@ -1,0 +1,310 @@
+module vdf_mul_sum
+  import vdf_pkg::*;
+  import vdf_mul_pkg::*;
+(
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  logic    i_flush_valid,
+    input  tag_t    i_flush_tag,
+    input  logic    i_valid,
+    input  mul_op_t i_op,
+    input  wide_t   i_prod,
+    output logic    o_valid,
+    output rnd_t    o_rnd
+);
+
+  localparam int EXCESS_W = 6;
+
+  function automatic logic flushed(tag_t tag);
+    return i_flush_valid && tag_older(i_flush_tag, tag);
+  endfunction
+
+  function automatic window_t nines_complement(window_t value);
+    window_t result;
+    for (int i = 0; i < WINDOW_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
+    return result;
+  endfunction
+
+  function automatic logic [LEAD_W-1:0] digit_count(window_t value);
+    logic [LEAD_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < WINDOW_DIGITS; i++) if (value[4*i+:4] != 4'd0) count = LEAD_W'(i + 1);
+    return count;
+  endfunction
+
+  // alignment of product and addend
+  window_t hi;
+  window_t lo;
+  window_t hi_shifted;
+  window_t lo_shifted;
+  window_t dropped_mask;
+  logic lo_sticky;
+
+  always_comb begin
+    hi = i_op.prod_is_hi ? WINDOW_W'(i_prod) : WINDOW_W'(i_op.side_coef);
+    lo = i_op.prod_is_hi ? WINDOW_W'(i_op.side_coef) : WINDOW_W'(i_prod);
+    hi_shifted = hi << {i_op.shift_hi, 2'b00};
+    if (i_op.shift_lo >= SHIFT_W'(WINDOW_DIGITS)) begin
+      lo_shifted   = '0;
+      dropped_mask = '1;
+    end else begin
+      lo_shifted   = lo >> {i_op.shift_lo, 2'b00};
+      dropped_mask = ~({WINDOW_W{1'b1}} << {i_op.shift_lo, 2'b00});
+    end
+    lo_sticky = |(lo & dropped_mask);
+  end
+
+  logic    align_valid_r;
+  mul_op_t align_op_r;
+  window_t align_x_r;
+  window_t align_y_r;
+  logic    align_plus_r;
+  logic    align_sticky_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) align_valid_r <= 1'b0;
+    else align_valid_r <= i_valid && !flushed(i_op.tag);
+  end
+
+  // An effective subtraction with sticky set leaves out the +1 of the ten's complement, which
+  // subtracts one more unit in the last place and keeps the truncated difference exact.
+  always_ff @(posedge i_clk) begin
+    align_op_r     <= i_op;
+    align_x_r      <= hi_shifted;
+    align_y_r      <= i_op.eff_sub ? nines_complement(lo_shifted) : lo_shifted;
+    align_plus_r   <= i_op.eff_sub && !lo_sticky;
+    align_sticky_r <= lo_sticky;
+  end
+
+  // low half of the sum, all of it for decimal64
+  logic [HALF_W-1:0] low_sum;
+  logic [HALF_W-1:0] low_sum_plus;
+  logic low_carry;
+  logic low_carry_plus;
+
+  vdf_mul_compound #(
+      .NUM_DIGITS(HALF_DIGITS)
+  ) u_low (
+      .i_x         (align_x_r[HALF_W-1:0]),
+      .i_y         (align_y_r[HALF_W-1:0]),
+      .o_sum       (low_sum),
+      .o_sum_plus  (low_sum_plus),
+      .o_carry     (low_carry),
+      .o_carry_plus(low_carry_plus)
+  );
+
+  logic                 low_valid_r;
+  mul_op_t              low_op_r;
+  logic    [HALF_W-1:0] low_sum_r;
+  logic    [HALF_W-1:0] low_sum_plus_r;
+  logic                 low_carry_r;
+  logic                 low_carry_plus_r;
+  logic    [HALF_W-1:0] low_x_high_r;
+  logic    [HALF_W-1:0] low_y_high_r;
+  logic                 low_plus_r;
+  logic                 low_sticky_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) low_valid_r <= 1'b0;
+    else low_valid_r <= align_valid_r && !flushed(align_op_r.tag);
+  end
+
+  always_ff @(posedge i_clk) begin
+    low_op_r         <= align_op_r;
+    low_sum_r        <= low_sum;
+    low_sum_plus_r   <= low_sum_plus;
+    low_carry_r      <= low_carry;
+    low_carry_plus_r <= low_carry_plus;
+    low_x_high_r     <= align_x_r[WINDOW_W-1:HALF_W];
+    low_y_high_r     <= align_y_r[WINDOW_W-1:HALF_W];
+    low_plus_r       <= align_plus_r;
+    low_sticky_r     <= align_sticky_r;
+  end
+
+  // high half, decimal128 only
+  logic [HALF_W-1:0] high_sum;
+  logic [HALF_W-1:0] high_sum_plus;
+  logic high_carry;
+  logic high_carry_plus;
+
+  vdf_mul_compound #(
+      .NUM_DIGITS(HALF_DIGITS)
+  ) u_high (
+      .i_x         (low_x_high_r),
+      .i_y         (low_y_high_r),
+      .o_sum       (high_sum),
+      .o_sum_plus  (high_sum_plus),
+      .o_carry     (high_carry),
+      .o_carry_plus(high_carry_plus)
+  );
+
+  logic    wide_valid_r;
+  mul_op_t wide_op_r;
+  window_t wide_sum_r;
+  window_t wide_sum_plus_r;
+  logic    wide_carry_r;
+  logic    wide_carry_plus_r;
+  logic    wide_plus_r;
+  logic    wide_sticky_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wide_valid_r <= 1'b0;
+    else wide_valid_r <= low_valid_r && low_op_r.d128 && !flushed(low_op_r.tag);
+  end
+
+  always_ff @(posedge i_clk) begin
+    wide_op_r <= low_op_r;
+    wide_sum_r <= {low_carry_r ? high_sum_plus : high_sum, low_sum_r};
+    wide_sum_plus_r <= {low_carry_plus_r ? high_sum_plus : high_sum, low_sum_plus_r};
+    wide_carry_r <= low_carry_r ? high_carry_plus : high_carry;
+    wide_carry_plus_r <= low_carry_plus_r ? high_carry_plus : high_carry;
+    wide_plus_r <= low_plus_r;
+    wide_sticky_r <= low_sticky_r;
+  end
+
+  // sign and magnitude
+  logic    short_valid;
+  mul_op_t finished_op;
+  window_t finished_sum;
+  window_t finished_sum_plus;
+  logic    finished_carry;
+  logic    finished_carry_plus;
+  logic    finished_plus;
+  logic    finished_sticky;
+  logic    carry_out;
+  logic    negative;
+  window_t magnitude;
+
+  assign short_valid = low_valid_r && !low_op_r.d128;
+
+  // The two formats never meet here, because issue books their exits in different cycles.
+  always_comb begin
+    if (wide_valid_r) begin
+      finished_op         = wide_op_r;
+      finished_sum        = wide_sum_r;
+      finished_sum_plus   = wide_sum_plus_r;
+      finished_carry      = wide_carry_r;
+      finished_carry_plus = wide_carry_plus_r;
+      finished_plus       = wide_plus_r;
+      finished_sticky     = wide_sticky_r;
+    end else begin
+      finished_op         = low_op_r;
+      finished_sum        = WINDOW_W'(low_sum_r);
+      finished_sum_plus   = WINDOW_W'(low_sum_plus_r);
+      finished_carry      = low_carry_r;
+      finished_carry_plus = low_carry_plus_r;
+      finished_plus       = low_plus_r;
+      finished_sticky     = low_sticky_r;
+    end
+    carry_out = finished_plus ? finished_carry_plus : finished_carry;
+    negative  = finished_op.eff_sub && !carry_out;
+    if (negative) magnitude = nines_complement(finished_sum);
+    else magnitude = finished_plus ? finished_sum_plus : finished_sum;
+    if (!finished_op.d128) magnitude[WINDOW_W-1:HALF_W] = '0;
+  end
+
+  logic                 norm_valid_r;
+  // the alignment fields are spent by now
+  /* verilator lint_off UNUSEDSIGNAL */
+  mul_op_t              norm_op_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  window_t              norm_magnitude_r;
+  logic    [LEAD_W-1:0] norm_lead_r;
+  logic                 norm_sticky_r;
+  logic                 norm_negative_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) norm_valid_r <= 1'b0;
+    else
+      norm_valid_r <= (short_valid && !flushed(
+          low_op_r.tag
+      )) || (wide_valid_r && !flushed(
+          wide_op_r.tag
+      ));
+  end
+
+  always_ff @(posedge i_clk) begin
+    norm_op_r        <= finished_op;
+    norm_magnitude_r <= magnitude;
+    norm_lead_r      <= digit_count(magnitude);
+    norm_sticky_r    <= finished_sticky;
+    norm_negative_r  <= negative;
+  end
+
+  // keep the leading p+2 digits
+  logic [EXCESS_W-1:0] excess;
+  rcoef_t kept;
+  window_t excess_mask;
+  logic sticky;
+  logic zero;
+
+  always_comb begin
+    if (norm_lead_r > LEAD_W'(RND_DIGITS)) excess = EXCESS_W'(norm_lead_r - LEAD_W'(RND_DIGITS));
+    else excess = '0;
+    kept = RCOEF_W'(norm_magnitude_r >> {excess, 2'b00});
+    excess_mask = ~({WINDOW_W{1'b1}} << {excess, 2'b00});
+    sticky = norm_sticky_r || |(norm_magnitude_r & excess_mask);
+    zero = norm_lead_r == '0 && !norm_sticky_r;
+  end
+
+  // result record
+  rnd_t result;
+
+  always_comb begin
+    result = '0;
+    result.tag = norm_op_r.tag;
+    result.cb_idx = norm_op_r.cb_idx;
+    result.dst_en = norm_op_r.dst_en;
+    result.dst = norm_op_r.dst;
+    result.kind = norm_op_r.kind;
+    result.d128 = norm_op_r.d128;
+    result.bid = norm_op_r.bid;
+    result.rmode = norm_op_r.rmode;
+    result.flags = norm_op_r.flags;
+    if (norm_op_r.known) begin
+      result.cls  = norm_op_r.cls;
+      result.sign = norm_op_r.sign;
+      if (norm_op_r.cls != CLS_INF) result.coef = RCOEF_W'(norm_op_r.side_coef);
+    end else begin
+      result.cls = zero ? CLS_ZERO : CLS_FINITE;
+      result.coef = kept;
+      result.sticky = sticky;
+      result.exp = norm_op_r.exp + EXP_W'(excess);
+      result.pref_exp = norm_op_r.pref_exp;
+      if (zero) result.sign = norm_op_r.eff_sub ? norm_op_r.rmode == RM_DOWN : norm_op_r.hi_sign;
+      else result.sign = norm_negative_r ? norm_op_r.lo_sign : norm_op_r.hi_sign;
+    end
+  end
+
+  logic out_valid_r;
+  rnd_t out_rnd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_valid_r <= 1'b0;
+    else out_valid_r <= norm_valid_r && !flushed(norm_op_r.tag);
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_rnd_r <= result;
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_rnd   = out_rnd_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(short_valid && wide_valid_r));
+
+  // a truncated difference is never negative and never zero
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (short_valid || wide_valid_r) && !finished_op.known && finished_sticky |-> !negative);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      norm_valid_r && !norm_op_r.known && norm_sticky_r |->
+      norm_lead_r > (norm_op_r.d128 ? LEAD_W'(DIGITS) : LEAD_W'(DIGITS_D64)));
+
+  // an effective addition never carries out of the window
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (short_valid || wide_valid_r) && !finished_op.known && !finished_op.eff_sub |-> !carry_out);
+`endif
+
+endmodule
