@@ -346,7 +346,7 @@ Operations
      - ``i_op_int``
      - new status register, written at commit
 
-Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing. Until the divide, elementary and conversion pipes are built, their opcodes also complete as illegal operations.
+Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing. Until the divide and elementary pipes are built, their opcodes also complete as illegal operations.
 
 Arithmetic follows IEEE 754-2008 with the following choices.
 
@@ -400,12 +400,12 @@ The integer result of a compare has one bit set: bit 0 less, bit 1 equal, bit 2 
 Conversions
 ~~~~~~~~~~~
 
-The conversions between decimal formats and encodings round in the operation's direction when narrowing and raise the usual flags. Conversion to an integer rounds to an integral value in the operation's direction. A NaN, an infinity or a value outside the integer range raises invalid and returns 0x8000000000000000 for signed and 0 for unsigned, and an inexact conversion raises inexact. Conversion from an integer gives exponent 0 and rounds to p digits where needed.
+The conversions between decimal formats and encodings round in the operation's direction when narrowing and raise the usual flags. Conversion to an integer rounds to an integral value in the operation's direction. A negative operand that rounds to zero gives 0 for both the signed and the unsigned conversion. A NaN, an infinity or a value outside the integer range raises invalid and returns 0x8000000000000000 for signed and 0 for unsigned, and an inexact conversion raises inexact. Conversion from an integer gives exponent 0 and rounds to p digits where needed.
 
 Packed decimal
 ~~~~~~~~~~~~~~
 
-A packed value uses two registers. The low register holds 31 digits in bits 127:4, the least significant digit in bits 7:4, and the sign nibble in bits 3:0. The high register holds the three leading digits in bits 11:0 and zeros in bits 127:12. The sign nibbles A, C, E and F are positive and B and D are negative, and the unit writes C or D. From-packed reads a as the low and b as the high register and gives a value with exponent 0. A digit nibble above 9, a sign nibble below A, or a nonzero bit above bit 11 of the high register is a data exception, which always traps with cause 6 and writes nothing. To-packed converts the coefficient and sign and ignores the exponent, so software quantizes first. A NaN or infinity to packed is an invalid operation.
+A packed value uses two registers. The low register holds 31 digits in bits 127:4, the least significant digit in bits 7:4, and the sign nibble in bits 3:0. The high register holds the three leading digits in bits 11:0 and zeros in bits 127:12. The sign nibbles A, C, E and F are positive and B and D are negative, and the unit writes C or D. From-packed reads a as the low and b as the high register and gives a value with exponent 0, rounded in the operation's direction when it has more digits than the format holds (decimal64 keeps 16). A digit nibble above 9, a sign nibble below A, or a nonzero bit above bit 11 of the high register is a data exception, which always traps with cause 6 and writes nothing. To-packed converts the coefficient and sign and ignores the exponent, so software quantizes first. A NaN or infinity to packed is an invalid operation. Unless the invalid trap is enabled, the low register then receives a positive packed zero (sign nibble C and 31 zero digits) and the high register receives zero. A zero operand converts with the sign nibble of its own sign.
 
 Status register and traps
 -------------------------
@@ -555,7 +555,7 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - 1 after its data
      - 1 after its data
 
-A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide or elementary result waits for a free one. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
+Conversions take the figure of their result format, and conversions to an integer take the decimal128 figure whatever their format. A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide or elementary result waits for a free one. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
 Throughput
 ----------

@@ -33,7 +33,7 @@ An operation issues in cycle ``t``. Issue selects its operands in that cycle and
      - E+2
      - E+3
 
-The round exit cycle is the cycle in which the ``vdf_round`` output register holds the result. In that cycle the result drives the operation completion report, is bypassed to operand select, and is written into its completion buffer (CB) entry at the clock edge that ends the cycle. The decimal128 timing class covers every operation whose format field is decimal128 and the conversions to decimal128.
+The round exit cycle is the cycle in which the ``vdf_round`` output register holds the result. In that cycle the result drives the operation completion report, is bypassed to operand select, and is written into its completion buffer (CB) entry at the clock edge that ends the cycle. The decimal128 timing class covers every operation whose format field is decimal128, the conversions to decimal128 and the conversions to an integer.
 
 Records
 -------
@@ -336,10 +336,85 @@ Flush
 
 A flush removes every operation and pass younger than the flush tag, on the input in the arrival cycle and on every stage register, including the register that holds a decimal128 operation for its second pass. The output register in the flush cycle may still be valid, and vdf_round removes it.
 
+vdf_cvt
+-------
+
+vdf_cvt takes one conversion per cycle and presents its rounding record on its output register 3 cycles later, in both timing classes. The record is built in the first stage from the decoded operand a and the raw images of sources a and b. The second and third stages hold no logic and only carry the record to the round entry cycle that issue booked. A flush removes younger records as they enter the unit and as they move into each stage register. A record on the output register in the flush cycle is removed by vdf_round.
+
+vdf_unpack decodes the sources in the source format (``ctl.src_d128``, ``ctl.src_bid``), so a non-canonical source reaches vdf_cvt with the value the standard gives it. The record carries the result format (``ctl.d128``, ``ctl.bid``), and vdf_round writes the result canonically in that format.
+
+.. list-table:: Rounding record from vdf_cvt
+   :header-rows: 1
+
+   * - Operation
+     - Kind
+     - Value
+     - ``pref_exp``
+     - Controls
+   * - convert format (20 to 23)
+     - decimal
+     - a
+     - exponent of a
+     - invalid in ``flags`` for a signaling NaN
+   * - from integer (24, 25)
+     - decimal
+     - the integer from lane a, exponent 0
+     - 0
+     -
+   * - to integer (26, 27)
+     - integer
+     - a
+     - 0
+     - ``fixed_exp``, ``int_unsigned`` for 27
+   * - from packed (28)
+     - decimal
+     - the 34 packed digits, exponent 0, sign from the sign nibble
+     - 0
+     - ``data_exc`` for a bad record
+   * - to packed (29, 2A)
+     - packed
+     - coefficient and sign of a, exponent 0
+     - 0
+     - ``fixed_exp``, ``packed_high`` for 2A
+
+The format conversions need no work of their own. A decimal128 source narrowed to decimal64 reaches vdf_round with up to 34 digits, which rounds it to 16 in the operation's direction and applies overflow, underflow, subnormal results and clamping as for any other result. Because the preferred exponent is the source exponent, an exact conversion keeps its exponent whenever the destination can hold it. A NaN keeps its sign and payload, a signaling NaN is quieted with invalid, and vdf_round trims the payload to the low p-1 digits of the destination.
+
+An integer above 10^16-1 converted to decimal64 is rounded by vdf_round to 16 digits with a positive exponent. A packed record is rounded in the same way, so decimal64 keeps the leading 16 of its 34 digits.
+
+The packed record is checked in the first stage. It is bad when any of the 34 digit nibbles is above 9, when the sign nibble is below A, or when any of bits 127:12 of source b is set. A bad record leaves with ``data_exc`` set and a zero value, so vdf_round reports cause 6 whatever the trap enables and the entry writes nothing at commit. The sign nibbles B and D give a negative value, and a record of zero digits gives a zero with that sign.
+
+A to-packed operation of a NaN or an infinity leaves as a positive zero with invalid raised, so the low register receives the sign nibble C over 31 zero digits and the high register receives zero. With the invalid trap enabled the operation traps with cause 1 and writes nothing.
+
+Timing class
+~~~~~~~~~~~~
+
+Every conversion except the two to-integer conversions takes the class of its result format, that is the format named by the opcode for 20 to 23 and the format field for the others. The to-integer conversions are in the decimal128 class for both source formats, because their binary value is formed by the last stage of the shared BCD-to-binary converter in vdf_round. ``op_d128`` returns 1 for opcodes 26 and 27, and assertions in vdf_cvt and vdf_round check that these records arrive with ``d128`` set.
+
+.. list-table:: Conversion latency
+   :header-rows: 1
+
+   * - Operation
+     - Round latency
+     - Dispatch to report
+   * - convert to decimal64 (20, 21)
+     - 2
+     - 9
+   * - convert to decimal128 (22, 23)
+     - 3
+     - 10
+   * - to integer (26, 27)
+     - 3
+     - 10
+   * - from integer, from packed, to packed
+     - 2 for a decimal64 format field, 3 for decimal128
+     - 9 or 10
+
+A decimal128 BID source adds the usual issue cycle per register source beyond the first, which affects only from-packed in format 3.
+
 vdf_round
 ---------
 
-vdf_round takes one record per cycle and presents the result 2 cycles later for decimal64 and 3 for decimal128. Integer, status and illegal records pass through with the same latency. Only the output register is shared between the two latencies.
+vdf_round takes one record per cycle and presents the result 2 cycles later for decimal64 and 3 for decimal128. Status, compare and illegal records pass through with the same latency. Only the output register is shared between the two latencies.
 
 .. list-table:: vdf_round stages
    :header-rows: 1
@@ -354,6 +429,85 @@ vdf_round takes one record per cycle and presents the result 2 cycles later for 
      - decimal128 only: the high part times 10^16 plus the low part, and the BID encode
 
 The trap enables are sampled when the record enters vdf_round. A fixed-exponent target outside the exponent range of the format gives invalid, and ``quiet_inexact`` suppresses the inexact flag in every mode.
+
+Integer and packed results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+vdf_round builds the integer result of the to-integer conversions and the packed result of the to-packed conversions. Compare, status read and status write records still pass ``int_val`` through unchanged, and they are told apart from conversions by ``fixed_exp``, which only a conversion sets on an integer record.
+
+.. list-table:: Added work per vdf_round stage
+   :header-rows: 1
+
+   * - Stage
+     - Integer conversion
+     - Packed conversion
+   * - 1
+     - alignment of the coefficient to exponent 0 in 34 digits, with a record that needs more digits marked too wide
+     - none, the coefficient is already at exponent 0
+   * - 2
+     - rounding increment, range check on the BCD digits, invalid and inexact, first stage of the BCD-to-binary converter
+     - result image from the kept digits and the sign
+   * - 3
+     - second stage of the converter, whose bits 63:0 are the result
+     - none
+
+The range check compares the rounded-off digits ``kept`` with a limit chosen by the signedness and the sign. BCD digits order like their nibbles read as a binary number, so a plain binary compare of 136 bits is used. The rounded magnitude is in range when ``kept`` is below the limit, or equal to it with no rounding increment.
+
+.. list-table:: Integer range
+   :header-rows: 1
+
+   * - Conversion
+     - Sign
+     - Largest magnitude
+   * - signed (26)
+     - positive
+     - 9223372036854775807
+   * - signed (26)
+     - negative
+     - 9223372036854775808
+   * - unsigned (27)
+     - positive
+     - 18446744073709551615
+   * - unsigned (27)
+     - negative
+     - 0
+
+A NaN, an infinity, a value too wide for 34 digits and a rounded magnitude out of range raise invalid and return 0x8000000000000000 for signed and 0 for unsigned. A result in range raises inexact when a nonzero digit was dropped. A negative value that rounds to zero converts to 0 in both variants, with inexact when digits were dropped. The result is reported on ``o_opc_int`` also when the operation traps.
+
+A negative signed result is formed without a negate after the converter. The converter takes the nine's complement of the 34 digits and the inverted rounding increment, and its combining sum subtracts 10^34, which yields the two's complement of the magnitude in the low 64 bits.
+
+.. list-table:: Packed result image
+   :header-rows: 1
+
+   * - Operation
+     - Bits
+     - Contents
+   * - to packed low (29)
+     - 127:4
+     - coefficient digits 30 to 0, digit 0 in bits 7:4
+   * - to packed low (29)
+     - 3:0
+     - C for a positive and D for a negative operand, zeros included
+   * - to packed high (2A)
+     - 11:0
+     - coefficient digits 33 to 31
+   * - to packed high (2A)
+     - 127:12
+     - zero
+
+A packed result from a decimal64 operand has zeros above digit 15. The packed kind raises no flag of its own, and it is never tiny. A decimal64-class packed result is the only decimal64-class result whose bits 127:64 can be nonzero, and it is written to the full register.
+
+The two rounding record fields added for these results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``int_unsigned``
+     - a to-integer conversion gives an unsigned result
+   * - ``packed_high``
+     - a to-packed conversion gives the high register
 
 vdf_retire
 ----------

@@ -7,18 +7,182 @@ module vdf_cvt
     input tag_t i_flush_tag,
 
     input logic i_valid,
+    // sources b and c are read only as raw images
+    /* verilator lint_off UNUSEDSIGNAL */
     input upk_t i_upk,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic o_valid,
     output rnd_t o_rnd
 );
 
-  // placeholder until the unit is built
+  localparam int PACKED_LOW_DIGITS = 31;
+  localparam int PACKED_HIGH_DIGITS = DIGITS - PACKED_LOW_DIGITS;
+  localparam int PACKED_HIGH_W = 4 * PACKED_HIGH_DIGITS;
+  localparam int STAGES = CVT_LAT;
+
+  function automatic logic flushed(tag_t tag);
+    return i_flush_valid && tag_older(i_flush_tag, tag);
+  endfunction
+
+  // operation decode
+  opcode_e op;
+  logic    op_format;
+  logic    op_from_int;
+  logic    op_to_int;
+  logic    op_from_packed;
+  logic    op_to_packed;
+  // the non-canonical flag does not change the value
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_flush_valid, i_flush_tag, i_valid, i_upk};
+  dec_t    a;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign o_valid = 1'b0;
-  assign o_rnd = '0;
+  logic    a_nan;
+  logic    a_special;
+
+  assign op = i_upk.ctl.op;
+  assign op_format = op inside {OP_CVT_D64DPD, OP_CVT_D64BID, OP_CVT_D128DPD, OP_CVT_D128BID};
+  assign op_from_int = op == OP_CVT_FROM_S64 || op == OP_CVT_FROM_U64;
+  assign op_to_int = op == OP_CVT_TO_S64 || op == OP_CVT_TO_U64;
+  assign op_from_packed = op == OP_CVT_FROM_PACKED;
+  assign op_to_packed = op == OP_CVT_TO_PACKED_LO || op == OP_CVT_TO_PACKED_HI;
+
+  assign a = i_upk.a;
+  assign a_nan = a.cls == CLS_QNAN || a.cls == CLS_SNAN;
+  assign a_special = a_nan || a.cls == CLS_INF;
+
+  // packed source check
+  coef_t                     packed_digits;
+  logic  [              3:0] packed_sign;
+  logic  [       DIGITS-1:0] digit_bad;
+  logic                      packed_bad;
+  logic                      packed_zero;
+  logic  [PACKED_HIGH_W-1:0] packed_top;
+
+  assign packed_top = i_upk.raw_b[PACKED_HIGH_W-1:0];
+  assign packed_digits = {packed_top, i_upk.raw_a[DATA_W-1:4]};
+  assign packed_sign = i_upk.raw_a[3:0];
+
+  for (genvar i = 0; i < DIGITS; i++) begin : g_digit
+    assign digit_bad[i] = packed_digits[4*i+:4] > 4'd9;
+  end
+
+  assign packed_bad  = |digit_bad || packed_sign < 4'ha || |i_upk.raw_b[DATA_W-1:PACKED_HIGH_W];
+  assign packed_zero = packed_digits == '0;
+
+  // rounding record
+  rnd_t record;
+
+  always_comb begin
+    record = '0;
+    record.tag = i_upk.ctl.tag;
+    record.cb_idx = i_upk.ctl.cb_idx;
+    record.dst_en = i_upk.ctl.dst_en;
+    record.dst = i_upk.ctl.dst;
+    record.kind = op_kind(op);
+    record.d128 = i_upk.ctl.d128;
+    record.bid = i_upk.ctl.bid;
+    record.rmode = i_upk.ctl.rmode;
+    record.illegal = i_upk.ctl.illegal;
+    record.cls = a.cls;
+    record.sign = a.sign;
+    record.coef = RCOEF_W'(a.coef);
+    record.exp = a.exp;
+    record.pref_exp = a.exp;
+
+    if (op_format) begin
+      record.flags[FLAG_INVALID] = a.cls == CLS_SNAN;
+    end else if (op_from_int) begin
+      record.pref_exp = '0;
+    end else if (op_to_int) begin
+      record.fixed_exp = 1'b1;
+      record.pref_exp = '0;
+      record.int_unsigned = op == OP_CVT_TO_U64;
+    end else if (op_from_packed) begin
+      record.exp = '0;
+      record.pref_exp = '0;
+      record.data_exc = packed_bad;
+      record.sign = packed_sign == 4'hb || packed_sign == 4'hd;
+      if (packed_bad || packed_zero) begin
+        record.cls  = CLS_ZERO;
+        record.coef = '0;
+      end else begin
+        record.cls  = CLS_FINITE;
+        record.coef = RCOEF_W'(packed_digits);
+      end
+    end else if (op_to_packed) begin
+      // a NaN or infinity becomes a positive packed zero with invalid
+      record.fixed_exp = 1'b1;
+      record.exp = '0;
+      record.pref_exp = '0;
+      record.packed_high = op == OP_CVT_TO_PACKED_HI;
+      if (a_special) begin
+        record.flags[FLAG_INVALID] = 1'b1;
+        record.cls = CLS_ZERO;
+        record.sign = 1'b0;
+        record.coef = '0;
+      end
+    end
+  end
+
+  // The record is complete after the first stage. The later two only delay it to the round
+  // entry cycle that issue booked.
+  logic [STAGES-1:0] valid_r;
+  rnd_t              stage_r [STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r[0] <= i_valid && !flushed(i_upk.ctl.tag);
+      for (int s = 1; s < STAGES; s++) valid_r[s] <= valid_r[s-1] && !flushed(stage_r[s-1].tag);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) stage_r[0] <= record;
+    for (int s = 1; s < STAGES; s++) begin
+      if (valid_r[s-1]) stage_r[s] <= stage_r[s-1];
+    end
+  end
+
+  assign o_valid = valid_r[STAGES-1];
+  assign o_rnd   = stage_r[STAGES-1];
+
+`ifndef SYNTHESIS
+  a_conversions_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !i_upk.ctl.illegal && op_pipe(
+      op
+  ) == PIPE_CVT);
+
+  // the integer result needs the three-cycle round
+  a_to_int_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && op_to_int |-> i_upk.ctl.d128);
+
+  a_format_sides :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && op_format |-> i_upk.ctl.d128 == op[1] && i_upk.ctl.bid == op[0]);
+
+  a_from_int_exponent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && op_from_int |-> a.exp == '0 && !a_special);
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !flushed(
+      i_upk.ctl.tag
+  ) ##1 !flushed(
+      stage_r[0].tag
+  ) ##1 !flushed(
+      stage_r[1].tag
+  ) |=> o_valid && o_rnd.tag == $past(
+      i_upk.ctl.tag, STAGES
+  ));
+
+  a_reset_idle :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+`endif
 
 endmodule

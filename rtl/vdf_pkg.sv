@@ -59,7 +59,7 @@ package vdf_pkg;
 `ifdef VDF_PIPES_BUILT
   localparam logic [4:0] PIPES_BUILT = `VDF_PIPES_BUILT;
 `else
-  localparam logic [4:0] PIPES_BUILT = 5'b00011;
+  localparam logic [4:0] PIPES_BUILT = 5'b10011;
 `endif
 
   // multiplier array and borrowed passes
@@ -368,7 +368,8 @@ package vdf_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
     case (op)
       OP_CVT_D64DPD, OP_CVT_D64BID: op_d128 = 1'b0;
-      OP_CVT_D128DPD, OP_CVT_D128BID: op_d128 = 1'b1;
+      // to-integer takes the integer from the last stage of the decimal128 BID encoder
+      OP_CVT_D128DPD, OP_CVT_D128BID, OP_CVT_TO_S64, OP_CVT_TO_U64: op_d128 = 1'b1;
       default: op_d128 = fmt[1];
     endcase
   endfunction

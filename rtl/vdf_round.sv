@@ -242,6 +242,8 @@ module vdf_round
     align_nxt.invalid = is_finite && i_rnd.fixed_exp &&
                         (pref_out || (nonzero && low_shift > pref_away));
     align_nxt.bexp = result_biased;
+    align_nxt.int_unsigned = i_rnd.int_unsigned;
+    align_nxt.packed_high = i_rnd.packed_high;
     if (is_nan) begin
       align_nxt.kept        = payload;
       align_nxt.round_digit = '0;
@@ -314,6 +316,33 @@ module vdf_round
   assign rounded = !carry_out ? incremented : wide ? TEN_POWER_D128 : TEN_POWER_D64;
   assign rounded_biased = align_r.bexp + bexp_t'(carry_out);
 
+  // integer and packed results
+  flags_t int_flags;
+  data_t  int_data;
+  logic   int_from_bin;
+  logic   int_negate;
+  logic   int_convert;
+
+  assign int_convert = align_r.ctl.kind == KIND_INT && align_r.fixed_exp;
+
+  vdf_round_int u_int (
+      .i_kind       (align_r.ctl.kind),
+      .i_convert    (align_r.fixed_exp),
+      .i_unsigned   (align_r.int_unsigned),
+      .i_packed_high(align_r.packed_high),
+      .i_sign       (align_r.sign),
+      .i_special    (!finite),
+      .i_too_wide   (align_r.invalid),
+      .i_kept       (align_r.kept),
+      .i_increment  (increment),
+      .i_dropped    (dropped),
+      .i_int_val    (align_r.int_val),
+      .o_flags      (int_flags),
+      .o_data       (int_data),
+      .o_from_bin   (int_from_bin),
+      .o_negate     (int_negate)
+  );
+
   // exceptions
   bexp_t  emax_r;
   logic   overflow;
@@ -362,7 +391,7 @@ module vdf_round
 
   // A record that returns an operand (copy, negate, abs, minimum, maximum) sets pass_through and
   // raises nothing here, not even the underflow trap of a subnormal operand.
-  assign flags_out = align_r.ctl.flags |
+  assign flags_out = align_r.ctl.flags | int_flags |
                      (align_r.ctl.kind == KIND_DEC && !align_r.silent ? raised : '0);
   assign tiny_trap = align_r.ctl.kind == KIND_DEC && !align_r.silent && align_r.tiny;
 
@@ -423,15 +452,20 @@ module vdf_round
   logic [BIN_LOW_W-1:0] coef_d64;
   data_t bid_data;
 
-  assign enc_load = align_valid_r && wide && align_r.ctl.bid && align_r.ctl.kind == KIND_DEC;
+  // The to-integer conversions share the decimal128 BID converter, which is why they are booked
+  // in the decimal128 timing class whatever their source format.
+  assign enc_load = align_valid_r && wide &&
+                    ((align_r.ctl.bid && align_r.ctl.kind == KIND_DEC) || int_convert);
 
   vdf_bcd_to_bin u_bcd_to_bin (
-      .i_clk  (i_clk),
-      .i_load (enc_load),
-      .i_bcd  (align_r.kept),
-      .i_carry(increment),
-      .o_low  (bin_low),
-      .o_bin  (bin_full)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_load  (enc_load),
+      .i_bcd   (align_r.kept),
+      .i_carry (increment),
+      .i_negate(int_negate),
+      .o_low   (bin_low),
+      .o_bin   (bin_full)
   );
 
   always_comb begin
@@ -495,14 +529,13 @@ module vdf_round
     enc_nxt.trap = cause != CAUSE_NONE;
     enc_nxt.cause = cause;
     enc_nxt.coef_sel = COEF_ZERO;
-    case (align_r.ctl.kind)
-      KIND_DEC: begin
-        enc_nxt.data = align_r.ctl.bid ? bid_data : dpd_data;
-        if (align_r.ctl.bid && wide) enc_nxt.coef_sel = coef_sel;
-      end
-      KIND_INT, KIND_STATUS: enc_nxt.data = DATA_W'(align_r.int_val);
-      default: enc_nxt.data = '0;
-    endcase
+    enc_nxt.int_from_bin = int_from_bin;
+    if (align_r.ctl.kind == KIND_DEC) begin
+      enc_nxt.data = align_r.ctl.bid ? bid_data : dpd_data;
+      if (align_r.ctl.bid && wide) enc_nxt.coef_sel = coef_sel;
+    end else begin
+      enc_nxt.data = int_data;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -514,8 +547,9 @@ module vdf_round
     if (align_valid_r && wide) enc_r <= enc_nxt;
   end
 
-  // decimal128 BID coefficient
+  // decimal128 BID coefficient, or the integer result
   logic [BIN_W-1:0] coef_d128;
+  data_t data_d128;
 
   always_comb begin
     case (enc_r.coef_sel)
@@ -525,6 +559,9 @@ module vdf_round
       default: coef_d128 = '0;
     endcase
   end
+
+  assign data_d128 = enc_r.int_from_bin ? DATA_W'(bin_full[INT_W-1:0]) :
+                                          enc_r.data | DATA_W'(coef_d128);
 
   // output register, shared by both formats
   logic last_d128;
@@ -540,7 +577,7 @@ module vdf_round
       out_nxt.kind   = enc_r.kind;
       out_nxt.dst_en = enc_r.dst_en;
       out_nxt.dst    = enc_r.dst;
-      out_nxt.data   = enc_r.data | DATA_W'(coef_d128);
+      out_nxt.data   = data_d128;
       out_nxt.flags  = enc_r.flags;
       out_nxt.trap   = enc_r.trap;
       out_nxt.cause  = enc_r.cause;
@@ -591,7 +628,17 @@ module vdf_round
 
   a_d64_upper_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last_d64 |-> out_nxt.data[DATA_W-1:DATA_W/2] == '0);
+    last_d64 && out_nxt.kind == KIND_DEC |-> out_nxt.data[DATA_W-1:DATA_W/2] == '0);
+
+  // the integer value needs the last stage of the converter
+  a_integer_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_rnd.kind == KIND_INT && i_rnd.fixed_exp |-> i_rnd.d128);
+
+  a_packed_at_exponent_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_rnd.kind == KIND_PACKED |-> i_rnd.fixed_exp && i_rnd.exp == '0 &&
+    i_rnd.pref_exp == '0 && i_rnd.coef[RCOEF_W-1:COEF_W] == '0 && !i_rnd.sticky);
 
   a_trap_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

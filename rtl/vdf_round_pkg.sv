@@ -80,6 +80,8 @@ package vdf_round_pkg;
     logic [3:0] round_digit;
     logic sticky;
     bexp_t bexp;
+    logic int_unsigned;
+    logic packed_high;
   } rnd_align_t;
 
   // encoded record waiting for its decimal128 BID coefficient
@@ -91,6 +93,7 @@ package vdf_round_pkg;
     reg_t dst;
     data_t data;
     coef_sel_e coef_sel;
+    logic int_from_bin;
     flags_t flags;
     logic trap;
     logic [CAUSE_W-1:0] cause;

@@ -23,6 +23,7 @@ rtl/vdf_elem.sv
 rtl/vdf_cvt.sv
 rtl/vdf_dpd_encode.sv
 rtl/vdf_bcd_to_bin.sv
+rtl/vdf_round_int.sv
 rtl/vdf_round.sv
 rtl/vdf_regfile.sv
 rtl/vdf_retire.sv

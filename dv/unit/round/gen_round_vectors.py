@@ -222,6 +222,35 @@ def round_decimal(rec):
     return ("fin", sign, result_coef, best), 0, tiny
 
 
+def convert_integer(rec):
+    """Return (64-bit image, raised flags) of a to-integer conversion record."""
+    unsigned = rec["int_unsigned"]
+    invalid = (0 if unsigned else 1 << 63), FLAG_INVALID
+    if rec["cls"] in (CLS_INF, CLS_QNAN, CLS_SNAN):
+        return invalid
+    zero = rec["cls"] == CLS_ZERO
+    coef = 0 if zero else rec["coef"]
+    sticky = rec["sticky"] and not zero
+    if coef and rec["exp"] >= 0 and len(str(coef)) + rec["exp"] > 40:
+        return invalid
+    value = as_decimal(rec["sign"], coef, rec["exp"], sticky)
+    ctx = Context(prec=120, rounding=ROUNDING[rec["rmode"]], Emin=-999999, Emax=999999, traps=[])
+    integral = value.quantize(Decimal(1), context=ctx)
+    assert not ctx.flags[InvalidOperation]
+    number = int(integral)
+    low, high = (0, (1 << 64) - 1) if unsigned else (-(1 << 63), (1 << 63) - 1)
+    if not low <= number <= high:
+        return invalid
+    return number & ((1 << 64) - 1), FLAG_INEXACT if integral != value else 0
+
+
+def packed_image(rec):
+    digits = to_bcd(0 if rec["cls"] == CLS_ZERO else rec["coef"])
+    if rec["packed_high"]:
+        return digits >> (4 * 31)
+    return ((digits & ((1 << (4 * 31)) - 1)) << 4) | (0xd if rec["sign"] else 0xc)
+
+
 def reference(rec):
     """Expected data, flags, trap and cause of one record."""
     fmt = fmt_of(rec)
@@ -233,8 +262,12 @@ def reference(rec):
             raised, tiny = 0, False
         data = encode(fmt, rec["bid"], result)
         assert decode(fmt, rec["bid"], data) == result
+    elif rec["kind"] == KIND_INT and rec["fixed"]:
+        data, raised = convert_integer(rec)
     elif rec["kind"] in (KIND_INT, KIND_STATUS):
         data = rec["int_val"]
+    elif rec["kind"] == KIND_PACKED:
+        data = packed_image(rec)
     else:
         data = 0
     flags = rec["flags"] | raised
@@ -265,8 +298,14 @@ def reference(rec):
 def record(**fields):
     rec = dict(kind=KIND_DEC, d128=0, bid=0, rmode=RM_TIES_EVEN, sign=0, cls=CLS_FINITE, coef=0,
                sticky=0, exp=0, pref=0, fixed=0, quiet_inexact=0, pass_through=0, flags=0,
-               data_exc=0, illegal=0, int_val=0, enables=0)
+               data_exc=0, illegal=0, int_val=0, int_unsigned=0, packed_high=0, enables=0)
     rec.update(fields)
+    if rec["kind"] == KIND_INT and rec["fixed"]:
+        # the integer value is formed in the last stage of the decimal128 timing class
+        assert rec["d128"] and rec["pref"] == 0
+    if rec["kind"] == KIND_PACKED:
+        assert rec["fixed"] and rec["exp"] == 0 and rec["pref"] == 0 and not rec["sticky"]
+        assert 0 <= rec["coef"] < 10 ** D128["p"]
     if rec["kind"] == KIND_DEC and rec["cls"] == CLS_FINITE:
         assert 0 <= rec["coef"] < 10 ** RND_DIGITS
         assert not rec["sticky"] or len(str(rec["coef"])) > fmt_of(rec)["p"]
@@ -288,6 +327,7 @@ def vector_line(rec):
     text += f" {rec['exp'] & 0xffff:04x} {rec['pref'] & 0xffff:04x}"
     text += " " + " ".join(f"{rec[k]:x}" for k in ("fixed", "quiet_inexact", "pass_through"))
     text += f" {rec['flags']:02x} {rec['data_exc']:x} {rec['illegal']:x} {rec['int_val']:016x}"
+    text += f" {rec['int_unsigned']:x} {rec['packed_high']:x}"
     text += f" {rec['enables']:02x} {data:032x} {flags:02x} {trap:x} {cause:x}"
     return text
 
@@ -458,13 +498,68 @@ class Builder:
 
     def passthrough(self):
         for d128 in (0, 1):
-            for kind in (KIND_NONE, KIND_INT, KIND_PACKED, KIND_STATUS):
+            for kind in (KIND_NONE, KIND_INT, KIND_STATUS):
                 for _ in range(6):
                     self.add(kind=kind, d128=d128, bid=self.rng.randrange(2),
                              int_val=self.rng.getrandbits(64), flags=self.rng.randrange(32),
                              enables=self.rng.randrange(32), illegal=int(kind == KIND_NONE),
                              data_exc=self.rng.randrange(2) if kind != KIND_NONE else 0,
                              coef=self.random_digits(self.rng.randrange(0, 37)))
+
+    # conversions
+
+    def integer_record(self, **fields):
+        rec = dict(kind=KIND_INT, d128=1, fixed=1, pref=0, bid=self.rng.randrange(2),
+                   rmode=self.rng.randrange(5), sign=self.rng.randrange(2),
+                   int_unsigned=self.rng.randrange(2), enables=self.rng.choice((0, 0, 0x1f, 0x10, 1)))
+        rec.update(fields)
+        return rec
+
+    def integers(self):
+        edges = [(1 << 63) - 1, 1 << 63, (1 << 63) + 1, (1 << 64) - 1, 1 << 64, 0, 1, 9, 10]
+        for value in edges:
+            for shift in (0, 1, 2, 5):
+                for rmode in ROUNDING:
+                    for sign in (0, 1):
+                        for unsigned in (0, 1):
+                            for tail, sticky in ((0, 0), (5, 0), (4, 0), (6, 0), (5, 1), (0, 1)):
+                                coef = (value * 10 + tail) * 10 ** shift
+                                if len(str(coef)) > RND_DIGITS:
+                                    continue
+                                self.add(**self.integer_record(
+                                    coef=coef, exp=-1 - shift, rmode=rmode, sign=sign,
+                                    int_unsigned=unsigned,
+                                    sticky=int(sticky and len(str(coef)) > D128["p"]),
+                                    cls=CLS_FINITE if coef else CLS_ZERO))
+        for _ in range(600):
+            digits = self.rng.randrange(1, 37)
+            coef = self.random_digits(digits)
+            exponent = self.rng.choice((self.rng.randrange(-40, 21), self.rng.randrange(-6200, 6200),
+                                        -digits + self.rng.randrange(-3, 22)))
+            self.add(**self.integer_record(coef=coef, exp=exponent,
+                                           sticky=int(digits > D128["p"] and self.rng.random() < 0.3)))
+        for exponent in (0, 3, 19, 20, 21, 34, 6111, -1, -34, -35, -36, -40, -6176, -9000):
+            for cls in (CLS_ZERO, CLS_FINITE):
+                self.add(**self.integer_record(cls=cls, coef=1 if cls == CLS_FINITE else 0,
+                                               exp=exponent))
+        for cls in (CLS_INF, CLS_QNAN, CLS_SNAN):
+            for unsigned in (0, 1):
+                self.add(**self.integer_record(cls=cls, coef=self.random_digits(5),
+                                               int_unsigned=unsigned, enables=self.rng.randrange(32)))
+
+    def packed(self):
+        for d128 in (0, 1):
+            for high in (0, 1):
+                for digits in list(range(0, 35)) + [16, 31, 32, 34, 34, 34]:
+                    coef = self.random_digits(digits)
+                    self.add(kind=KIND_PACKED, d128=d128, bid=self.rng.randrange(2), fixed=1,
+                             packed_high=high, sign=self.rng.randrange(2), coef=coef,
+                             cls=CLS_FINITE if coef else CLS_ZERO, rmode=self.rng.randrange(5),
+                             enables=self.rng.randrange(32))
+                # a NaN or infinity reaches vdf_round as a positive zero with invalid
+                for enables in (0, 1, 0x1f):
+                    self.add(kind=KIND_PACKED, d128=d128, fixed=1, packed_high=high, cls=CLS_ZERO,
+                             flags=FLAG_INVALID, enables=enables)
 
     def traps(self):
         for d128, bid, fmt in self.both_formats():
@@ -499,10 +594,21 @@ class Builder:
         p, qmin, qmax = fmt["p"], fmt["qmin"], fmt["qmax"]
         roll = rng.random()
         if roll < 0.04:
-            kind = rng.choice((KIND_NONE, KIND_INT, KIND_PACKED, KIND_STATUS))
+            kind = rng.choice((KIND_NONE, KIND_INT, KIND_STATUS))
             return dict(kind=kind, d128=d128, bid=rng.randrange(2), int_val=rng.getrandbits(64),
                         flags=rng.randrange(32), enables=rng.randrange(32),
                         illegal=int(kind == KIND_NONE))
+        if roll < 0.06:
+            digits = rng.randrange(0, 35)
+            return dict(kind=KIND_PACKED, d128=d128, bid=rng.randrange(2), fixed=1,
+                        packed_high=rng.randrange(2), sign=rng.randrange(2),
+                        coef=self.random_digits(digits), cls=CLS_FINITE if digits else CLS_ZERO,
+                        enables=rng.randrange(32), data_exc=int(rng.random() < 0.05))
+        if roll < 0.09:
+            digits = rng.randrange(0, 35)
+            return self.integer_record(coef=self.random_digits(digits),
+                                       cls=CLS_FINITE if digits else CLS_ZERO,
+                                       exp=rng.randrange(-30, 20), enables=rng.randrange(32))
         cls = rng.choices((CLS_FINITE, CLS_ZERO, CLS_INF, CLS_QNAN, CLS_SNAN),
                           (90, 3, 2, 3, 2))[0]
         digits = rng.randrange(0, RND_DIGITS + 1)
@@ -571,6 +677,8 @@ def main():
     builder.specials()
     builder.passthrough()
     builder.traps()
+    builder.integers()
+    builder.packed()
     builder.back_to_back()
     builder.flushes()
     builder.resets()

@@ -74,6 +74,7 @@ module tb_round;
                                       output res_t result);
     logic [2:0] kind, rmode, cls;
     logic d128, bid, sign, sticky, fixed_exp, quiet_inexact, pass_through, data_exc, illegal, trap;
+    logic int_unsigned, packed_high;
     logic [RCOEF_W-1:0] coef;
     logic [EXP_W-1:0] exponent, pref;
     flags_t flags_in, enable_bits, flags_out;
@@ -83,7 +84,7 @@ module tb_round;
     int count;
     count = $sscanf(
         line,
-        "V %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        "V %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
         kind,
         d128,
         bid,
@@ -101,6 +102,8 @@ module tb_round;
         data_exc,
         illegal,
         int_val,
+        int_unsigned,
+        packed_high,
         enable_bits,
         data,
         flags_out,
@@ -125,6 +128,8 @@ module tb_round;
     value.data_exc = data_exc;
     value.illegal = illegal;
     value.int_val = int_val;
+    value.int_unsigned = int_unsigned;
+    value.packed_high = packed_high;
     enables = flags_t'(enable_bits);
     result = '0;
     result.kind = kind_e'(kind);
@@ -239,7 +244,7 @@ module tb_round;
       flags_t enables;
       res_t result;
       int exit_cycle;
-      if (parse_record(line, value, enables, result) != 22) begin
+      if (parse_record(line, value, enables, result) != 24) begin
         fail($sformatf("line %0d does not parse", next_line + 1));
         next_line++;
       end else begin
