@@ -62,6 +62,10 @@ interface vdf_tb_if
   tag_t                add_in_tag;
   logic                add_out_valid;
   tag_t                add_out_tag;
+  logic                mul_in_valid;
+  tag_t                mul_in_tag;
+  logic                mul_out_valid;
+  tag_t                mul_out_tag;
   int                  invariant_failures;
 
 endinterface

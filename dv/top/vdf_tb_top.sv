@@ -62,6 +62,10 @@ module vdf_tb_top;
   assign tb_if.add_in_tag = dut.u_add.i_upk.ctl.tag;
   assign tb_if.add_out_valid = dut.u_add.o_valid;
   assign tb_if.add_out_tag = dut.u_add.o_rnd.tag;
+  assign tb_if.mul_in_valid = dut.u_mul.i_valid;
+  assign tb_if.mul_in_tag = dut.u_mul.i_upk.ctl.tag;
+  assign tb_if.mul_out_valid = dut.u_mul.o_valid;
+  assign tb_if.mul_out_tag = dut.u_mul.o_rnd.tag;
   assign tb_if.invariant_failures = int'(dut.u_invariants.failures);
 
   initial begin
