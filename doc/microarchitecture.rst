@@ -336,6 +336,185 @@ Flush
 
 A flush removes every operation and pass younger than the flush tag, on the input in the arrival cycle and on every stage register, including the register that holds a decimal128 operation for its second pass. The output register in the flush cycle may still be valid, and vdf_round removes it.
 
+vdf_div
+-------
+
+vdf_div computes divide, square root and remainder in both formats with a radix-10 digit recurrence that retires one quotient digit per cycle. It holds one operation at a time, because vdf_issue sends no second divide until the first is granted or flushed. The result leaves as a late result: the unit raises ``o_req`` from a register when the record is ready and drives ``o_valid`` with ``o_rnd`` from its output register in the cycle after ``i_grant``.
+
+Recurrence
+~~~~~~~~~~
+
+Both coefficients are first shifted so that their leading digit is nonzero, which makes the divisor d a value in [1, 10) and keeps subnormal and unnormalized operands on the same path as normal ones. The partial remainder w starts at x/10 and each cycle computes
+
+``w[j] = 10 * w[j-1] - q[j] * d``
+
+with the quotient digit q[j] in -9 to 9. The quotient is built on the fly in two registers, Q and QM = Q - 1 ulp, each of which takes the new digit at a position named by a one-hot pointer. A negative digit loads Q from QM, so no iteration propagates a borrow.
+
+The residual is kept as signed decimal digits in -7 to 7, four bits each, in a frame of 36 digits whose top digit has weight 10. The multiples k*d for k = 1 to 9 are formed digit by digit from registered values, in parallel with the digit selection: each product of a divisor digit and k is split into tens and ones, and the ones of one column are added to the tens of the column below, so every column of a multiple lies in 0 to 17. The selected digit only steers one of the 18 signed multiples, or zero, into the adder, where the column sum of the shifted residual and the signed multiple lies in -24 to 24. It is split into a transfer in -2 to 2 and a digit in -5 to 5, and the digit plus the transfer from the column below is the new residual digit, again in -7 to 7. Every residual digit therefore depends only on its own column and the one below, and no iteration contains a carry chain.
+
+Digit set and selection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The digit set -9 to 9 is maximally redundant (redundancy factor 1), so the residual stays bounded by ``|w| < d`` and the selection intervals of neighbouring digits overlap by a whole divisor. The digit is chosen from an estimate E of 10w made from the five leading residual digits, in units of 0.01, and from the divisor truncated to two fractional digits (dt, an integer of 100 to 999). The digit magnitude is the largest k with 2E >= (2k-1)*dt, and the digit is negative when 2E <= -dt. The nine constants (2k-1)*dt are the precomputed divisor multiples. They are computed once per divide and registered, so an iteration only converts five signed digits to an 18-bit value and compares it with nine registers on each side.
+
+The selection error is bounded as follows. The dropped residual digits are worth less than 0.0078 and the truncation of d costs less than 0.09 at digit 9, so the chosen digit satisfies ``|10w - q*d| < d/2 + 0.1``, which is below d for every d of at least 1. At digit 9 the bound ``|10w - 9d| < d`` follows from ``|w| < d``. The residual bound is therefore kept strictly, so the final residual is never equal to plus or minus d and Q and QM are the only candidates for the truncated quotient.
+
+A digit set of -5 to 5 would need only five multiples, but its overlap is d/9, which would require an estimate and a divisor truncation of about three more digits and selection constants that depend on more divisor digits. Because the multiples here are produced by digit products rather than stored sums, the larger digit set costs no adder, and it keeps the selection to a short compare.
+
+Square root
+~~~~~~~~~~~
+
+The square root uses the same residual datapath with the partial root S in place of the divisor. The radicand is placed so that its value X lies in [1, 100), with one more digit shift when the exponent of its leading digit is odd. The first two root digits are the integer square root k of the four leading digits of X (an integer below 10^4), computed by a bank of 89 constant compares, and the residual starts at 10 * (X - (k/10)^2). Each further cycle subtracts s * (2S + s * u), where u is the weight of the new digit. With k = ``|s|`` this is k * 2S + k^2 * u for a positive digit and -(k * 2S - k^2 * u) for a negative one, so the multiples k * 2S are formed exactly as the divisor multiples are, and the constant k^2 is added or subtracted in the two columns at the pointer. Doubling a BCD number carries at most one into each column, so 2S needs no adder and is registered with the new Q at the end of each cycle. The columns stay within -9 to 17. The selection uses dt = 2S truncated to two fractional digits, recomputed from the new Q at the end of each cycle and registered with its nine multiples.
+
+Using 2S in place of S plus the true root inflates the digit estimate by at most 5 * e^2 * u/S for a root error of e units of the last digit, with e below 1. Starting after two exact digits (u = 0.1, S of at least 1) keeps this below half a digit, and where it reaches that size the digit is already 9.
+
+Remainder
+~~~~~~~~~
+
+The remainder runs the divide recurrence for exactly the digits of the integer quotient, n = Ex - Ey + 1, where Ex and Ey are the exponents of the leading digits. The residual is then the remainder modulo y in the frame, so the quotient digits themselves are not kept. Only the parity of the last digit is kept, because Q ends in that digit and QM in the one below it. A final cycle converts the residual to BCD, adding d back when it is negative, and a rounding cycle compares twice the remainder with d and forms d minus the remainder. The quotient rounds up when twice the remainder is larger, or equal with an odd quotient, and the result is then d minus the remainder with the sign of x inverted. When Ex - Ey is below -1, x is less than a tenth of y and the result is x itself.
+
+A remainder whose integer quotient has more than p digits takes one more cycle per digit. The largest exponent difference, 12287 in decimal128, takes 12327 cycles. A flush stops it in any cycle.
+
+Stages and cycles
+~~~~~~~~~~~~~~~~~
+
+Cycle c is the cycle of ``i_valid``.
+
+.. list-table:: vdf_div states
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Work
+   * - idle
+     - c
+     - operand capture, class rules and special results, leading-zero counts
+   * - normalize
+     - c+1
+     - coefficient shifts, leading-digit exponents, result exponent, iteration count
+   * - setup
+     - c+2
+     - residual recoded to signed digits, divisor multiples, root start value k
+   * - root
+     - c+3, square root only
+     - residual 10 * (X - (k/10)^2), Q and QM from k, root multiples
+   * - iterate
+     - one per digit
+     - digit selection, residual step, Q and QM update
+   * - final
+     - 1
+     - residual sign and zero, truncated quotient and sticky bit, remainder in BCD
+   * - remainder round
+     - 1, remainder only
+     - round to nearest with ties to even
+   * - request
+     - until the grant
+     - ``o_req`` asserted, record held
+
+.. list-table:: Cycles from i_valid to o_valid with an immediate grant
+   :header-rows: 1
+
+   * - Operation
+     - Digits
+     - Decimal64
+     - Decimal128
+   * - divide
+     - p+2
+     - 23
+     - 41
+   * - square root
+     - p+1
+     - 21
+     - 39
+   * - remainder, n integer-quotient digits
+     - n
+     - n+6
+     - n+6
+   * - special results (NaN, infinity, zero operands, invalid)
+     - none
+     - 2
+     - 2
+
+A remainder whose integer quotient has at most p digits runs at most p+1 iterations and meets the same limits as divide, 24 cycles for decimal64 and 44 for decimal128. A remainder with x less than a tenth of y takes 3 cycles.
+
+The state that carries an operation through these steps is listed below.
+
+.. list-table:: vdf_div registers
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``state_r``, ``req_r``
+     - control state and the request, both reset
+   * - ``residual_r``
+     - 36 signed digits in -7 to 7
+   * - ``quotient_r``, ``quotient_minus_r``, ``pointer_r``
+     - Q, QM and the one-hot position of the next digit
+   * - ``divisor_r``, ``thresholds_r``
+     - the normalized divisor and the nine selection constants
+   * - ``count_r``
+     - iterations left, 14 bits for the longest remainder
+   * - ``last_odd_r``, ``rem_value_r``, ``rem_odd_r``
+     - parity of the last quotient digit, truncated remainder and its quotient parity
+   * - ``res_*_r``
+     - the fields of the rounding record
+
+Timing
+~~~~~~
+
+The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit, the multiple steering and the signed-digit adder, and back into the residual register. The multiple bank starts from the registered base in parallel with the selection. Synthesized with Yosys and ABC on the slow RVT libraries of ASAP7, before placement and with an ideal clock, this path takes 1,961 ps of the 2,604 ps cycle. The slowest path of the whole unit, 2,268 ps, is the square-root update of the selection constants, which follows the digit selection through the new Q, the truncated 2S and the nine constant products.
+
+Rounding record
+~~~~~~~~~~~~~~~
+
+.. list-table:: Rounding record from vdf_div
+   :header-rows: 1
+
+   * - Operation
+     - Value
+     - ``pref_exp``
+   * - divide
+     - p+2 quotient digits, with sticky set for a nonzero remainder
+     - ea - eb
+   * - square root
+     - p+1 root digits, with sticky set for a nonzero remainder
+     - floor(ea/2)
+   * - remainder
+     - the exact remainder
+     - min(ea, eb)
+
+An exact quotient or root is delivered whole with sticky clear, and vdf_round removes its trailing zeros and picks the exponent nearest the preferred one. The quotient of two normalized coefficients is above 0.1, so of its p+2 digits at least p+1 are significant, and the root of a value in [1, 100) has a nonzero first digit.
+
+.. list-table:: Special results
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - a NaN operand
+     - the first signaling NaN in the order a, b, else the first quiet NaN, with invalid for a signaling NaN (vdf_round quiets it)
+   * - 0/0, infinity/infinity, square root of a negative nonzero, remainder(infinity, y), remainder(x, 0)
+     - invalid
+   * - finite nonzero / 0
+     - infinity with the exclusive-or of the signs, division by zero
+   * - infinity / finite or zero, square root of +infinity
+     - infinity
+   * - finite / infinity
+     - zero with the exclusive-or of the signs and the smallest exponent of the format
+   * - 0 / finite nonzero, square root of a zero, remainder(0, y)
+     - zero with the sign rule of the operation and the preferred exponent
+   * - remainder(x, infinity)
+     - x with its exponent
+
+Request and flush
+~~~~~~~~~~~~~~~~~
+
+``o_req`` comes from a register set on entry to the request state and is held until ``i_grant``. ``o_req_d128`` is the format of the held operation. A flush that covers the operation returns the unit to idle in the same cycle and masks ``o_req`` in that cycle, so the operation cannot be granted after it is flushed. The output register may still be valid in the flush cycle, and vdf_round removes that record.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+``dv/unit/div`` drives vdf_div alone. The expected values come from Python integers. A record with sticky clear must equal the exact value, and a record with sticky set must carry at least p+1 digits with the exact value strictly between ``coef * 10^exp`` and ``(coef+1) * 10^exp``. The vectors cover all nines, quotients with long runs of 9 and 0, exact quotients with trailing zeros, subnormal and unnormalized operands, perfect squares, remainder ties, remainders around p integer-quotient digits and at the largest exponent difference, every special case, flushes in every cycle of an operation and grants delayed by up to 13 cycles.
+
 vdf_cvt
 -------
 

@@ -1,13 +1,17 @@
 module vdf_div
   import vdf_pkg::*;
+  import vdf_div_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush_valid,
     input tag_t i_flush_tag,
 
-    input logic i_valid,
-    input upk_t i_upk,
+    input  logic i_valid,
+    // source c and the raw images are not used in this pipe
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  upk_t i_upk,
+    /* verilator lint_on UNUSEDSIGNAL */
     // late result, entering vdf_round in the cycle after the grant
     output logic o_req,
     output logic o_req_d128,
@@ -17,14 +21,572 @@ module vdf_div
     output rnd_t o_rnd
 );
 
-  // placeholder until the unit is built
+  localparam logic [LZ_W-1:0] LZ_ZERO = LZ_W'(DIGITS);
+  localparam int ROOT_MIN = 10;
+  localparam int ROOT_MAX = 99;
+  localparam int ROOT_W = 7;
+  localparam int ROOT_TOP_W = 14;
+  localparam int ROOT_REST_W = 8;
+
+  function automatic logic flushed(tag_t tag);
+    return i_flush_valid && tag_older(i_flush_tag, tag);
+  endfunction
+
+  function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
+    logic [LZ_W-1:0] count;
+    count = LZ_ZERO;
+    for (int i = 0; i < DIGITS; i++) begin
+      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
+    end
+    return count;
+  endfunction
+
+  // integer square root of the four leading digits, a bank of constant compares
+  function automatic logic [ROOT_W-1:0] small_root(logic [ROOT_TOP_W-1:0] value);
+    logic [ROOT_W-1:0] root;
+    root = ROOT_W'(ROOT_MIN);
+    for (int k = ROOT_MIN + 1; k <= ROOT_MAX; k++) begin
+      if (value >= ROOT_TOP_W'(k * k)) root = ROOT_W'(k);
+    end
+    return root;
+  endfunction
+
+  function automatic logic [11:0] small_bcd(logic [ROOT_REST_W-1:0] value);
+    logic [11:0] digits;
+    digits = '0;
+    for (int i = ROOT_REST_W - 1; i >= 0; i--) begin
+      for (int d = 0; d < 3; d++) begin
+        if (digits[4*d+:4] >= 4'd5) digits[4*d+:4] = digits[4*d+:4] + 4'd3;
+      end
+      digits = {digits[10:0], value[i]};
+    end
+    return digits;
+  endfunction
+
+  function automatic frame_t shift_down(frame_t value, int digits);
+    return value >> (4 * digits);
+  endfunction
+
+  // twice the partial root, moved one digit down into the residual frame
+  function automatic work_t root_base(frame_t root);
+    // the lowest Q digit is never written by a square root
+    /* verilator lint_off UNUSEDSIGNAL */
+    work_t twice;
+    /* verilator lint_on UNUSEDSIGNAL */
+    twice = double_digits(root);
+    return {4'h0, twice[WORK_W-1:4]};
+  endfunction
+
+  logic       flush_hit;
+  div_state_e state_r;
+  div_state_e state_nxt;
+  logic       req_r;
+  // the hold, source format and immediate fields are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_flush_valid, i_flush_tag, i_valid, i_upk};
+  ctl_t       ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign o_valid = 1'b0;
-  assign o_rnd = '0;
-  assign o_req = 1'b0;
-  assign o_req_d128 = 1'b0;
+  logic       op_sqrt_r;
+  logic       op_rem_r;
+  logic       start;
+
+  assign flush_hit = state_r != ST_IDLE && flushed(ctl_r.tag);
+  assign start = state_r == ST_IDLE && i_valid && !flushed(i_upk.ctl.tag);
+
+  // operation decode
+  opcode_e op;
+  logic    op_sqrt;
+  logic    op_rem;
+  // the non-canonical flag does not change the value
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_t    a;
+  dec_t    b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    a_snan;
+  logic    a_nan;
+  logic    a_inf;
+  logic    a_zero;
+  logic    b_snan;
+  logic    b_nan;
+  logic    b_inf;
+  logic    b_zero;
+  logic    any_nan;
+  logic    any_snan;
+  logic    nan_from_b;
+  exp_t    exp_min;
+
+  assign op = i_upk.ctl.op;
+  assign op_sqrt = op == OP_SQRT;
+  assign op_rem = op == OP_REM;
+  assign a = i_upk.a;
+  assign b = i_upk.b;
+  assign a_snan = a.cls == CLS_SNAN;
+  assign a_nan = a_snan || a.cls == CLS_QNAN;
+  assign a_inf = a.cls == CLS_INF;
+  assign a_zero = a.cls == CLS_ZERO;
+  assign b_snan = !op_sqrt && b.cls == CLS_SNAN;
+  assign b_nan = !op_sqrt && (b_snan || b.cls == CLS_QNAN);
+  assign b_inf = b.cls == CLS_INF;
+  assign b_zero = b.cls == CLS_ZERO;
+  assign any_nan = a_nan || b_nan;
+  assign any_snan = a_snan || b_snan;
+  assign nan_from_b = !a_snan && (b_snan || !a_nan);
+  assign exp_min = $signed(a.exp) < $signed(b.exp) ? a.exp : b.exp;
+
+  // results known from the classes alone
+  logic   known;
+  logic   invalid;
+  cls_e   known_cls;
+  logic   known_sign;
+  coef_t  known_coef;
+  exp_t   known_exp;
+  flags_t known_flags;
+  logic   result_sign;
+  exp_t   result_pref;
+
+  always_comb begin
+    known = 1'b1;
+    invalid = 1'b0;
+    known_cls = CLS_ZERO;
+    known_sign = a.sign;
+    known_coef = '0;
+    known_exp = a.exp;
+    known_flags = '0;
+    result_sign = a.sign ^ b.sign;
+    result_pref = a.exp - b.exp;
+    if (op_sqrt) begin
+      result_sign = 1'b0;
+      result_pref = a.exp >>> 1;
+    end else if (op_rem) begin
+      result_sign = a.sign;
+      result_pref = exp_min;
+    end
+
+    if (any_nan) begin
+      known_cls = nan_from_b ? b.cls : a.cls;
+      known_sign = nan_from_b ? b.sign : a.sign;
+      known_coef = nan_from_b ? b.coef : a.coef;
+      known_flags[FLAG_INVALID] = any_snan;
+    end else if (op_sqrt) begin
+      if (a_inf) begin
+        invalid   = a.sign;
+        known_cls = CLS_INF;
+      end else if (a_zero) begin
+        known_exp = result_pref;
+      end else begin
+        invalid = a.sign;
+        known   = a.sign;
+      end
+    end else if (op_rem) begin
+      if (a_inf || b_zero) begin
+        invalid = 1'b1;
+      end else if (b_inf) begin
+        known_cls  = a.cls;
+        known_coef = a.coef;
+      end else if (a_zero) begin
+        known_exp = result_pref;
+      end else begin
+        known = 1'b0;
+      end
+    end else begin
+      known_sign = result_sign;
+      if (a_inf) begin
+        invalid   = b_inf;
+        known_cls = CLS_INF;
+      end else if (b_inf) begin
+        known_exp = i_upk.ctl.d128 ? exp_t'(QMIN_D128) : exp_t'(QMIN_D64);
+      end else if (b_zero) begin
+        invalid = a_zero;
+        known_cls = CLS_INF;
+        known_flags[FLAG_DIVZERO] = !a_zero;
+      end else if (a_zero) begin
+        known_exp = result_pref;
+      end else begin
+        known = 1'b0;
+      end
+    end
+
+    if (invalid) begin
+      known_cls = CLS_QNAN;
+      known_sign = 1'b0;
+      known_coef = '0;
+      known_flags[FLAG_INVALID] = 1'b1;
+    end
+  end
+
+  // operand registers
+  coef_t            a_coef_r;
+  exp_t             a_exp_r;
+  logic  [LZ_W-1:0] a_lz_r;
+  coef_t            b_coef_r;
+  exp_t             b_exp_r;
+  logic  [LZ_W-1:0] b_lz_r;
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      ctl_r <= i_upk.ctl;
+      op_sqrt_r <= op_sqrt;
+      op_rem_r <= op_rem;
+      a_coef_r <= a.coef;
+      a_exp_r <= a.exp;
+      a_lz_r <= lead_zeros(a.coef);
+      b_coef_r <= b.coef;
+      b_exp_r <= b.exp;
+      b_lz_r <= lead_zeros(b.coef);
+    end
+  end
+
+  // normalization
+  coef_t     x_norm;
+  coef_t     d_norm;
+  wide_exp_t x_lead_exp;
+  wide_exp_t d_lead_exp;
+  wide_exp_t lead_diff;
+  logic      root_odd;
+  logic      rem_small;
+  count_t    norm_count;
+  exp_t      norm_exp;
+  frame_t    norm_frame;
+
+  assign x_norm = a_coef_r << (4 * a_lz_r);
+  assign d_norm = b_coef_r << (4 * b_lz_r);
+  assign x_lead_exp = WIDE_EXP_W'(a_exp_r) + WIDE_EXP_W'(DIGITS - 1) - WIDE_EXP_W'(a_lz_r);
+  assign d_lead_exp = WIDE_EXP_W'(b_exp_r) + WIDE_EXP_W'(DIGITS - 1) - WIDE_EXP_W'(b_lz_r);
+  assign lead_diff = x_lead_exp - d_lead_exp;
+  assign root_odd = x_lead_exp[0];
+  assign rem_small = op_rem_r && lead_diff < wide_exp_t'(-1);
+
+  always_comb begin
+    if (op_sqrt_r) begin
+      norm_count = ctl_r.d128 ? count_t'(ROOT_STEPS_D128) : count_t'(ROOT_STEPS_D64);
+      norm_exp   = exp_t'(x_lead_exp >>> 1) - (ctl_r.d128 ? exp_t'(DIGITS) : exp_t'(DIGITS_D64));
+      norm_frame = root_odd ? {x_norm, 8'h00} : {4'h0, x_norm, 4'h0};
+    end else if (op_rem_r) begin
+      norm_count = count_t'(lead_diff + wide_exp_t'(1));
+      norm_exp = exp_t'(d_lead_exp) - exp_t'(UNIT_INDEX) +
+          (ctl_r.d128 ? '0 : exp_t'(REM_SHIFT_D64));
+      norm_frame = {8'h00, x_norm};
+    end else begin
+      norm_count = ctl_r.d128 ? count_t'(DIV_DIGITS_D128) : count_t'(DIV_DIGITS_D64);
+      norm_exp = exp_t'(lead_diff) -
+          (ctl_r.d128 ? exp_t'(DIV_DIGITS_D128 - 1) : exp_t'(DIV_DIGITS_D64 - 1));
+      norm_frame = {8'h00, x_norm};
+    end
+  end
+
+  // iteration state
+  frame_t                        x_frame_r;
+  work_t                         divisor_r;
+  frame_t                        residual_r;
+  frame_t                        quotient_r;
+  frame_t                        quotient_minus_r;
+  pointer_t                      pointer_r;
+  thresholds_t                   thresholds_r;
+  count_t                        count_r;
+  logic        [     ROOT_W-1:0] root_r;
+  logic        [ ROOT_TOP_W-1:0] root_top_r;
+  logic                          last_odd_r;
+  frame_t                        rem_value_r;
+  logic                          rem_odd_r;
+
+  // result fields
+  cls_e                          res_cls_r;
+  logic                          res_sign_r;
+  rcoef_t                        res_coef_r;
+  logic                          res_sticky_r;
+  exp_t                          res_exp_r;
+  exp_t                          res_pref_r;
+  flags_t                        res_flags_r;
+
+  // selection constants and the root start
+  estimate_t                     divisor_top;
+  logic        [ ROOT_TOP_W-1:0] root_top;
+  logic        [ROOT_REST_W-1:0] root_rest;
+  logic        [     ROOT_W-1:0] root_minus;
+  logic        [           11:0] root_rest_digits;
+  logic        [            7:0] root_digits;
+  logic        [            7:0] root_minus_digits;
+  frame_t                        root_residual;
+
+  assign divisor_top = estimate_t'(divisor_r[4*(UNIT_INDEX)+:4]) * estimate_t'(100) +
+      estimate_t'(divisor_r[4*(UNIT_INDEX-1)+:4]) * estimate_t'(10) +
+      estimate_t'(divisor_r[4*(UNIT_INDEX-2)+:4]);
+  assign root_top = ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-1)+:4]) * ROOT_TOP_W'(1000) +
+      ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-2)+:4]) * ROOT_TOP_W'(100) +
+      ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-3)+:4]) * ROOT_TOP_W'(10) +
+      ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-4)+:4]);
+  assign root_rest = ROOT_REST_W'(root_top_r - ROOT_TOP_W'(root_r) * ROOT_TOP_W'(root_r));
+  assign root_minus = root_r - 1'b1;
+  assign root_rest_digits = small_bcd(root_rest);
+  assign root_digits = small_bcd(ROOT_REST_W'(root_r)) [7:0];
+  assign root_minus_digits = small_bcd(ROOT_REST_W'(root_minus)) [7:0];
+  assign root_residual = {root_rest_digits, x_frame_r[4*(FRAME_DIGITS-4)-1:0], 4'h0};
+
+  // digit selection
+  logic [          3:0] magnitude;
+  logic                 negative;
+  logic [DIGIT_MAX-1:0] positive_select;
+  logic [DIGIT_MAX-1:0] negative_select;
+
+  vdf_div_select u_select (
+      .i_residual_top   (residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
+      .i_thresholds     (thresholds_r),
+      .o_magnitude      (magnitude),
+      .o_negative       (negative),
+      .o_positive_select(positive_select),
+      .o_negative_select(negative_select)
+  );
+
+  // Multiples are built on the divisor, or on twice the partial root one digit below the Q
+  // frame. Both are registered so that the multiple bank starts from flops.
+  work_t                    base_r;
+  logic   [WORK_DIGITS-1:0] base_pointer_r;
+
+  // residual step
+  frame_t                   residual_nxt;
+  logic                     residual_overflow;
+
+  vdf_div_step u_step (
+      .i_residual       (residual_r),
+      .i_shift          (1'b1),
+      .i_base           (base_r),
+      .i_pointer        (base_pointer_r),
+      .i_positive_select(positive_select),
+      .i_negative_select(negative_select),
+      .o_residual       (residual_nxt),
+      .o_overflow       (residual_overflow)
+  );
+
+  // on-the-fly conversion
+  frame_t quotient_nxt;
+  frame_t quotient_minus_nxt;
+
+  always_comb begin
+    for (int i = 0; i < FRAME_DIGITS; i++) begin
+      if (pointer_r[i]) begin
+        quotient_nxt[4*i+:4] = negative ? 4'd10 - magnitude : magnitude;
+        quotient_minus_nxt[4*i+:4] = (negative || magnitude == '0) ? 4'd9 - magnitude :
+            magnitude - 4'd1;
+      end else begin
+        quotient_nxt[4*i+:4] = negative ? quotient_minus_r[4*i+:4] : quotient_r[4*i+:4];
+        quotient_minus_nxt[4*i+:4] = (negative || magnitude == '0) ?
+            quotient_minus_r[4*i+:4] : quotient_r[4*i+:4];
+      end
+    end
+  end
+
+  // the next root estimate 2*S in units of 0.01
+  estimate_t root_divisor_top;
+
+  assign root_divisor_top = (estimate_t'(quotient_nxt[4*(FRAME_DIGITS-1)+:4]) * estimate_t'(100) +
+      estimate_t'(quotient_nxt[4*(FRAME_DIGITS-2)+:4]) * estimate_t'(10) +
+      estimate_t'(quotient_nxt[4*(FRAME_DIGITS-3)+:4])) * estimate_t'(2) +
+      estimate_t'(quotient_nxt[4*(FRAME_DIGITS-4)+:4] >= 4'd5);
+
+  // final residual and remainder rounding
+  logic   final_negative;
+  logic   final_zero;
+  frame_t final_quotient;
+  frame_t final_remainder;
+  frame_t rem_complement;
+  logic   rem_up;
+
+  vdf_div_final u_final (
+      .i_residual  (residual_r),
+      .i_divisor   (divisor_r),
+      .i_remainder (rem_value_r),
+      .i_odd       (rem_odd_r),
+      .o_negative  (final_negative),
+      .o_zero      (final_zero),
+      .o_remainder (final_remainder),
+      .o_round_up  (rem_up),
+      .o_complement(rem_complement)
+  );
+
+  assign final_quotient = final_negative ? quotient_minus_r : quotient_r;
+
+  // control
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: if (start) state_nxt = known ? ST_REQ : ST_NORM;
+      ST_NORM: state_nxt = rem_small ? ST_REQ : ST_SETUP;
+      ST_SETUP:
+      if (op_sqrt_r) state_nxt = ST_ROOT;
+      else if (count_r == '0) state_nxt = ST_FINAL;
+      else state_nxt = ST_ITER;
+      ST_ROOT: state_nxt = ST_ITER;
+      ST_ITER: if (count_r == count_t'(1)) state_nxt = ST_FINAL;
+      ST_FINAL: state_nxt = op_rem_r ? ST_REM_ROUND : ST_REQ;
+      ST_REM_ROUND: state_nxt = ST_REQ;
+      ST_REQ: if (i_grant) state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
+    endcase
+    if (flush_hit) state_nxt = ST_IDLE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      req_r   <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      req_r   <= state_nxt == ST_REQ;
+    end
+  end
+
+  // datapath registers
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      ST_IDLE: begin
+        res_cls_r <= known ? known_cls : CLS_FINITE;
+        res_sign_r <= known ? known_sign : result_sign;
+        res_coef_r <= RCOEF_W'(known_coef);
+        res_sticky_r <= 1'b0;
+        res_exp_r <= known_exp;
+        res_pref_r <= known ? known_exp : result_pref;
+        res_flags_r <= known_flags;
+      end
+      ST_NORM: begin
+        x_frame_r <= norm_frame;
+        divisor_r <= {8'h00, d_norm, 4'h0};
+        count_r   <= norm_count;
+        res_exp_r <= rem_small ? a_exp_r : norm_exp;
+        if (rem_small) res_coef_r <= RCOEF_W'(a_coef_r);
+      end
+      ST_SETUP: begin
+        residual_r <= to_signed_digits(x_frame_r);
+        quotient_r <= '0;
+        quotient_minus_r <= '0;
+        pointer_r <= pointer_t'(1) << (FRAME_DIGITS - 1);
+        base_r <= divisor_r;
+        base_pointer_r <= '0;
+        thresholds_r <= make_thresholds(divisor_top);
+        last_odd_r <= 1'b0;
+        root_r <= small_root(root_top);
+        root_top_r <= root_top;
+      end
+      ST_ROOT: begin
+        residual_r <= to_signed_digits(root_residual);
+        quotient_r <= {root_digits, {(FRAME_W - 8) {1'b0}}};
+        quotient_minus_r <= {root_minus_digits, {(FRAME_W - 8) {1'b0}}};
+        pointer_r <= pointer_t'(1) << (FRAME_DIGITS - 3);
+        base_r <= root_base({root_digits, {(FRAME_W - 8) {1'b0}}});
+        base_pointer_r <= WORK_DIGITS'(1) << (FRAME_DIGITS - 4);
+        thresholds_r <= make_thresholds(estimate_t'(root_r) * estimate_t'(20));
+      end
+      ST_ITER: begin
+        residual_r <= residual_nxt;
+        quotient_r <= quotient_nxt;
+        quotient_minus_r <= quotient_minus_nxt;
+        pointer_r <= pointer_r >> 1;
+        if (op_sqrt_r) begin
+          thresholds_r <= make_thresholds(root_divisor_top);
+          base_r <= root_base(quotient_nxt);
+          base_pointer_r <= base_pointer_r >> 1;
+        end
+        last_odd_r <= magnitude[0];
+        count_r <= count_r - 1'b1;
+      end
+      ST_FINAL: begin
+        res_sticky_r <= !final_zero;
+        if (op_sqrt_r) begin
+          res_coef_r <= shift_down(final_quotient, ctl_r.d128 ? 1 : FRAME_DIGITS - DIGITS_D64 - 1);
+        end else begin
+          res_coef_r <= shift_down(final_quotient, ctl_r.d128 ? 0 : REM_SHIFT_D64);
+        end
+        rem_value_r <= final_remainder;
+        rem_odd_r   <= last_odd_r ^ final_negative;
+      end
+      ST_REM_ROUND: begin
+        res_sticky_r <= 1'b0;
+        res_coef_r <= shift_down(
+            rem_up ? rem_complement : rem_value_r, ctl_r.d128 ? 0 : REM_SHIFT_D64
+        );
+        res_sign_r <= res_sign_r ^ rem_up;
+        res_cls_r <= (rem_up || rem_value_r != '0) ? CLS_FINITE : CLS_ZERO;
+      end
+      default: ;
+    endcase
+  end
+
+  // request and output
+  rnd_t record;
+  logic out_valid_r;
+  rnd_t out_rnd_r;
+
+  always_comb begin
+    record = '0;
+    record.tag = ctl_r.tag;
+    record.cb_idx = ctl_r.cb_idx;
+    record.dst_en = ctl_r.dst_en;
+    record.dst = ctl_r.dst;
+    record.kind = op_kind(ctl_r.op);
+    record.d128 = ctl_r.d128;
+    record.bid = ctl_r.bid;
+    record.rmode = ctl_r.rmode;
+    record.sign = res_sign_r;
+    record.cls = res_cls_r;
+    record.coef = res_coef_r;
+    record.sticky = res_sticky_r;
+    record.exp = res_exp_r;
+    record.pref_exp = res_pref_r;
+    record.flags = res_flags_r;
+  end
+
+  assign o_req = req_r && !flushed(ctl_r.tag);
+  assign o_req_d128 = ctl_r.d128;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_valid_r <= 1'b0;
+    else out_valid_r <= o_req && i_grant;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_req && i_grant) out_rnd_r <= record;
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_rnd   = out_rnd_r;
+
+`ifndef SYNTHESIS
+  logic in_div_pipe;
+
+  assign in_div_pipe = op_pipe(i_upk.ctl.op) == PIPE_DIV && !i_upk.ctl.illegal;
+
+  a_div_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_div_pipe);
+
+  // one operation at a time
+  a_div_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> state_r == ST_IDLE);
+
+  a_div_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req);
+
+  a_div_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req && !i_grant |=> req_r);
+
+  a_div_req_reg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |-> state_r == ST_REQ);
+
+  // the residual stays inside the frame, so the top carry is always zero
+  a_div_residual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_ITER |-> !residual_overflow);
+
+  a_div_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_ITER |-> count_r != '0);
+
+  a_div_no_output_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> state_r == ST_IDLE);
+
+  a_div_record_digits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req && !ctl_r.d128 && res_cls_r == CLS_FINITE |->
+    res_coef_r[RCOEF_W-1:4*DIV_DIGITS_D64] == '0);
+
+  a_div_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_req));
+`endif
 
 endmodule

@@ -59,7 +59,7 @@ package vdf_pkg;
 `ifdef VDF_PIPES_BUILT
   localparam logic [4:0] PIPES_BUILT = `VDF_PIPES_BUILT;
 `else
-  localparam logic [4:0] PIPES_BUILT = 5'b10011;
+  localparam logic [4:0] PIPES_BUILT = 5'b10111;
 `endif
 
   // multiplier array and borrowed passes

@@ -1,5 +1,6 @@
 rtl/vdf_pkg.sv
 rtl/vdf_round_pkg.sv
+rtl/vdf_div_pkg.sv
 rtl/vdf_reserve.sv
 rtl/vdf_operand_select.sv
 rtl/vdf_issue.sv
@@ -18,6 +19,9 @@ rtl/vdf_mul_array.sv
 rtl/vdf_mul_compound.sv
 rtl/vdf_mul_sum.sv
 rtl/vdf_mul.sv
+rtl/vdf_div_select.sv
+rtl/vdf_div_step.sv
+rtl/vdf_div_final.sv
 rtl/vdf_div.sv
 rtl/vdf_elem.sv
 rtl/vdf_cvt.sv

@@ -2,7 +2,7 @@ module vdf_invariants
   import vdf_pkg::*;
   import vdf_model_pkg::*;
 #(
-    parameter int HANG_CYCLES = 5000
+    parameter int HANG_CYCLES = 30000
 ) (
     input logic                i_clk,
     input logic                i_rst_n,

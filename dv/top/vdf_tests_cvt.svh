@@ -236,7 +236,7 @@
     endcase
   endfunction
 
-  // finite_image sources, with extra cases for narrowing decimal128 to decimal64
+  // decimal sources, with extra cases for narrowing decimal128 to decimal64
   function data_t cvt_source(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt);
     int pick = $urandom_range(99);
     bit narrowing = fmt[1] && opcode inside {OP_CVT_D64DPD, OP_CVT_D64BID};
@@ -333,7 +333,7 @@
     end
   endfunction
 
-  // round cvt_trips, checked against the source directly as well as by the scoreboard
+  // round trips, checked against the source directly as well as by the scoreboard
 
   typedef struct {
     string    what;
@@ -587,7 +587,7 @@
       core.drain();
     end
 
-    // round cvt_trips without flushes or traps, so every instruction keeps its tag
+    // round trips without flushes or traps, so every instruction keeps its tag
     cvt_round_trips(size > 0 ? 10 * size : 500);
 
     if (cvt_entries - entries_before > 500) core.pass();
@@ -701,16 +701,14 @@
 
   // latency, with a decimal128 BID operation paying a cycle per register source beyond the first
 
-  // The decimal128 column of the Latency table applies to a decimal128 result, and to an integer
-  // or packed result from a decimal128 source.
+  // the decimal128 figure for a decimal128 result and for every conversion to an integer
   function bit cvt_wide_column(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt);
+    if (opcode inside {OP_CVT_TO_S64, OP_CVT_TO_U64}) return 1'b1;
     return cvt_result_format(opcode, fmt) >= FMT_D128_DPD;
   endfunction
 
   function int cvt_report_target(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt);
     int target = cvt_wide_column(opcode, fmt) ? 10 : 9;
-    // the integer leaves the decimal128 encoder stage whatever the source format
-    if (opcode == OP_CVT_TO_S64 || opcode == OP_CVT_TO_U64) target = 10;
     if (fmt == FMT_D128_BID && opcode == OP_CVT_FROM_PACKED) target++;
     return target;
   endfunction

@@ -10,7 +10,7 @@
 
   localparam int DIV_SHAPES = 17;
   localparam int DIV_SQRT_SHAPES = 12;
-  localparam int DIV_REM_SHAPES = 10;
+  localparam int DIV_REM_SHAPES = 11;
   localparam int DIV_REM_WATCHDOG = 15000;
 
   localparam logic [15:0] DIV_SMALL_DIVISORS[12] = '{
@@ -450,10 +450,17 @@
       end
 
       // a few quotient digits beyond p
-      default: begin
+      9: begin
         x  = drawn_coefficient(p);
         y  = drawn_coefficient(vdf_stimulus::urange(1, 3));
         ea = eb + vdf_stimulus::urange(p, p + 40);
+      end
+
+      // an integer quotient of exactly p digits
+      default: begin
+        x  = nines_run(p);
+        y  = drawn_coefficient(vdf_stimulus::urange(1, 3));
+        ea = eb + value_digits(y) - 1;
       end
     endcase
     ea = clamped_exponent(fmt, ea);
@@ -536,6 +543,14 @@
     if (vdf_stimulus::chance(25)) core.push(op(OP_ADD, fmt, stim.rounding(20), rd, rb, any_reg()));
   endfunction
 
+  function bit remainder_queued();
+    foreach (core.upcoming[i])
+    if (core.upcoming[i].on_op_lane() && core.upcoming[i].opcode == OP_REM) return 1'b1;
+    foreach (core.pending[i])
+    if (core.pending[i].on_op_lane() && core.pending[i].opcode == OP_REM) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task test_div_random();
     int count = size > 0 ? size : 6000;
     int entries_before;
@@ -557,7 +572,12 @@
       push_divider_op();
       repeat ($urandom_range(3)) core.push(random_instr(30, 10, 2, 0, 0));
       if (n % 40 == 39) core.run(30);
-      if (n % 1000 == 999) core.request_reset(1 + $urandom_range(2));
+      // A reset drops the loads in flight, and a remainder behind them would read a reloaded
+      // register with any exponent, so every queued remainder is dispatched first.
+      if (n % 1000 == 999) begin
+        while (!core.hung && remainder_queued()) core.step();
+        core.request_reset(1 + $urandom_range(2));
+      end
       if (core.hung) return;
     end
     core.drain();
@@ -605,7 +625,7 @@
                 ));
   endtask
 
-  // the worst case over every shape of finite operands, three draws each
+  // the worst case over every shape of finite operands, five draws each
   task measure_divider(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt);
     int unit_limit = divider_unit_limit(fmt);
     int report_limit = divider_report_limit(opcode, fmt);
@@ -617,7 +637,7 @@
       if (opcode == OP_DIV && shape >= 15) continue;
       if (opcode == OP_SQRT && shape inside {8, 11}) continue;
       if (opcode == OP_REM && shape inside {6, 8, 9}) continue;
-      for (int draw = 0; draw < 3; draw++) begin
+      for (int draw = 0; draw < 5; draw++) begin
         data_t a;
         data_t b;
         int unit_cycles;

@@ -1,0 +1,114 @@
+package vdf_div_pkg;
+
+  import vdf_pkg::*;
+
+  // residual frame: digit i has weight 10^(i-34), the top digit weight 10
+  localparam int FRAME_DIGITS = RND_DIGITS;
+  localparam int WORK_DIGITS = FRAME_DIGITS + 1;
+  localparam int FRAME_W = FRAME_DIGITS * 4;
+  localparam int WORK_W = WORK_DIGITS * 4;
+  localparam int UNIT_INDEX = FRAME_DIGITS - 2;
+
+  localparam int ESTIMATE_DIGITS = 5;
+  localparam int ESTIMATE_W = 18;
+  localparam int DIGIT_MAX = 9;
+  localparam int COUNT_W = 14;
+  localparam int LZ_W = 6;
+  localparam int WIDE_EXP_W = EXP_W + 2;
+
+  // iterations, quotient digits and record shifts by format
+  localparam int DIV_DIGITS_D64 = DIGITS_D64 + 2;
+  localparam int DIV_DIGITS_D128 = DIGITS + 2;
+  localparam int ROOT_STEPS_D64 = DIGITS_D64 - 1;
+  localparam int ROOT_STEPS_D128 = DIGITS - 1;
+  localparam int REM_SHIFT_D64 = FRAME_DIGITS - DIV_DIGITS_D64;
+
+  typedef logic [FRAME_W-1:0] frame_t;
+  typedef logic [WORK_W-1:0] work_t;
+  typedef logic signed [ESTIMATE_W-1:0] estimate_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [WIDE_EXP_W-1:0] wide_exp_t;
+  typedef logic [FRAME_DIGITS-1:0] pointer_t;
+  typedef estimate_t [DIGIT_MAX-1:0] thresholds_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE = 3'd0,
+    ST_NORM = 3'd1,
+    ST_SETUP = 3'd2,
+    ST_ROOT = 3'd3,
+    ST_ITER = 3'd4,
+    ST_FINAL = 3'd5,
+    ST_REM_ROUND = 3'd6,
+    ST_REQ = 3'd7
+  } div_state_e;
+
+  // conventional digits to signed digits in -5..5, carry free
+  function automatic frame_t to_signed_digits(frame_t conventional);
+    frame_t result;
+    logic   carry;
+    carry = 1'b0;
+    for (int i = 0; i < FRAME_DIGITS; i++) begin
+      logic [3:0] digit;
+      digit = conventional[4*i+:4];
+      result[4*i+:4] = (digit >= 4'd5 ? digit - 4'd10 : digit) + {3'b000, carry};
+      carry = digit >= 4'd5;
+    end
+    return result;
+  endfunction
+
+  // doubling a BCD number carries at most one into each digit, so no chain forms
+  function automatic work_t double_digits(frame_t value);
+    work_t result;
+    for (int i = 0; i < WORK_DIGITS; i++) begin
+      logic [3:0] digit;
+      logic [4:0] twice;
+      logic carry;
+      digit = i < FRAME_DIGITS ? value[4*i+:4] : 4'd0;
+      carry = i > 0 && value[4*(i-1)+:4] >= 4'd5;
+      twice = {digit, 1'b0};
+      result[4*i+:4] = (twice >= 5'd10 ? 4'(twice - 5'd10) : twice[3:0]) + {3'b000, carry};
+    end
+    return result;
+  endfunction
+
+  function automatic frame_t nines_complement(frame_t value);
+    frame_t result;
+    for (int i = 0; i < FRAME_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
+    return result;
+  endfunction
+
+  // positive and negative parts of a signed-digit number, as BCD
+  function automatic frame_t positive_part(frame_t value);
+    frame_t result;
+    for (int i = 0; i < FRAME_DIGITS; i++) begin
+      result[4*i+:4] = value[4*i+3] ? 4'd0 : value[4*i+:4];
+    end
+    return result;
+  endfunction
+
+  function automatic frame_t negative_part(frame_t value);
+    frame_t result;
+    for (int i = 0; i < FRAME_DIGITS; i++) begin
+      result[4*i+:4] = value[4*i+3] ? 4'd0 - value[4*i+:4] : 4'd0;
+    end
+    return result;
+  endfunction
+
+  // a signed-digit number takes the sign of its leading nonzero digit
+  function automatic logic signed_digits_negative(frame_t value);
+    logic negative;
+    negative = 1'b0;
+    for (int i = 0; i < FRAME_DIGITS; i++) begin
+      if (value[4*i+:4] != 4'd0) negative = value[4*i+3];
+    end
+    return negative;
+  endfunction
+
+  // selection constants (2k-1)*dt for k = 1..9, dt in units of 0.01
+  function automatic thresholds_t make_thresholds(estimate_t divisor_top);
+    thresholds_t result;
+    for (int k = 1; k <= DIGIT_MAX; k++) result[k-1] = estimate_t'(2 * k - 1) * divisor_top;
+    return result;
+  endfunction
+
+endpackage
