@@ -126,7 +126,7 @@ def main():
     for group, share in ((args.control, args.count // 2), (args.datapath, args.count - args.count // 2)):
         pool = [line for line in candidates(group) if tuple(line.split(":")) not in taken]
         picked += draw(pool, share, args.seed)
-    next_id = len(rows) + 1
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a") as handle:
         if not rows:
             handle.write("# deliberate test bugs, applied one at a time to a copy of the tree\n")
