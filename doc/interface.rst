@@ -346,7 +346,7 @@ Operations
      - ``i_op_int``
      - new status register, written at commit
 
-Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing. Until the elementary pipe is built, its opcodes also complete as illegal operations.
+Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing.
 
 Arithmetic follows IEEE 754-2008 with the following choices.
 

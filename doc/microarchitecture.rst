@@ -515,6 +515,459 @@ Unit testbench
 
 ``dv/unit/div`` drives vdf_div alone. The expected values come from Python integers. A record with sticky clear must equal the exact value, and a record with sticky set must carry at least p+1 digits with the exact value strictly between ``coef * 10^exp`` and ``(coef+1) * 10^exp``. The vectors cover all nines, quotients with long runs of 9 and 0, exact quotients with trailing zeros, subnormal and unnormalized operands, perfect squares, remainder ties, remainders around p integer-quotient digits and at the largest exponent difference, every special case, flushes in every cycle of an operation and grants delayed by up to 13 cycles.
 
+vdf_elem
+--------
+
+vdf_elem computes exp, ln, log10 and 10^x for one operation at a time. It works on a digit recurrence that retires one decimal digit per cycle, with the selection by rounding of A New Decimal Antilogarithmic Converter, section III. The range reduction and the first factor of the logarithm need products wider than the unit holds, and these are computed on borrowed passes of the vdf_mul array. The result is held until vdf_issue grants a round entry slot, as for the divider.
+
+The unit is split into five modules. vdf_elem holds the operation, the sequencer, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W and the product E. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. The constants come from ``vdf_elem_pkg``, which is generated.
+
+.. list-table:: Datapath registers
+   :header-rows: 1
+
+   * - Register
+     - Digits
+     - Form
+     - Contents
+   * - W
+     - 2 integer (modulo 100), 44 fraction
+     - BCD sum digits and one carry bit per digit
+     - scaled remainder of both directions
+   * - E
+     - 1 integer, 44 fraction
+     - plain BCD
+     - product of the antilogarithm factors
+   * - B
+     - 5 integer, 47 fraction
+     - BCD sum digits and one carry bit per digit
+     - logarithm result, k ln10 - A or k - A
+   * - digit
+     - one signed digit, -9 to 9
+     - two's complement
+     - e_j of the logarithm look-ahead
+
+Antilogarithm
+~~~~~~~~~~~~~
+
+Exp and 10^x both compute e^m with m in (-ln10, 1). The argument is first brought to m and a power of ten k.
+
+* exp with ``|x| < 1`` takes k = 0 and m = x.
+* exp with ``|x| >= 1`` takes k = floor(|x|/ln10), plus one when x is positive, from one pass of the 17 leading digits of x against 1/ln10. The products k ln10 (one pass, two in decimal128) are then subtracted from 10x in W.
+* 10^x takes k = ceil(x) and m = (x - k) ln10, from two passes of the fraction digits against ln10 (three in decimal128). A positive argument adds -10 ln10 to W as a constant.
+
+W starts as W[1] = 10m. The three leading digits of W[1] select the first factor E[2] from a table of 356 entries, with W[2] = 10 W[1] - 100 ln E[2]. For j = 2 to J the digit e_j is the integer part of the four leading digits of W (sum digits plus carry bits, without the carry from below), rounded on the tenths digit, and W[j+1] = 10 W[j] - 10^(j+1) ln(1 + e_j 10^-j). The subtraction is one carry-save step, so W needs no carry chain. E follows one cycle behind: E[j+1] = E[j] + e_j E[j] 10^-j, where e_j E[j] is the sum of a multiple in {0, 5, 10} and a multiple in {-2 to 2} of E, both formed digit by digit, and the sum of the three terms takes one 45-digit carry chain. After the last digit W is resolved and E + W[J+1] 10^-(J+1) is formed, which removes the residual for results near one. The result is E 10^k.
+
+J is 21 in decimal64 and 40 in decimal128.
+
+Exp of an argument of decimal128 with ``|x|`` below 10^-20 is taken as the sum 1 + x, formed in B without iterating, which gives ``o_valid`` in c+6. The neglected x^2/2 stays below a hundredth of the bias of the final step.
+
+Logarithm
+~~~~~~~~~
+
+The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it.
+
+Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in five carry-save steps: the digit at the tens position, the digit multiple of the sum digits and of the carry bits in three vectors shifted right by j-1, and a correction of -e_j 10^(3-j) when the sum of W has wrapped past 50. B takes 10^j ln(1 + e_j 10^-j), shifted right by j, from a table up to j = 22 and from the two series terms e and -e^2/2 (divided by ln10 for log10) beyond.
+
+The digit is chosen in one of two ways.
+
+* A select cycle rounds the five-digit estimate of W[j] itself. It is used for j = 2, 3 and 4, where j = 2 uses the thresholds of -round(W / (1 + W/100)), and for the first digit of a run.
+* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The multiple of W and the estimate then run in parallel, which keeps the path within one cycle.
+
+The run has 24 digits in decimal64 and 42 in decimal128. B is resolved, its sign taken, and its magnitude is the result.
+
+When k = 0 and c1 = 1 the argument is near one. Let s be the number of zero fraction digits of m - 1. With sigma = s - 2 (at least 0) the run starts at j0 = sigma + 2 with W[j0] = 10^j0 (m - 1), and B holds the result scaled by 10^sigma, so the relative precision does not depend on the distance from one.
+
+Borrowed passes
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - a (34 digits)
+     - b (17 digits)
+     - Passes
+   * - exp, estimate of k
+     - 1/ln10, digits 1 to 34
+     - 17 leading digits of x
+     - 1, when ``|x| >= 1``
+   * - exp, k ln10
+     - ln10, digits 1 to 34 and 35 to 68
+     - ``|k|``
+     - 1 (decimal128 2)
+   * - 10^x, f ln10
+     - ln10, digits 1 to 34 and 35 to 68
+     - fraction digits 1 to 17 and 18 to 34
+     - 2 (decimal128 3)
+   * - ln and log10, first factor
+     - normalized coefficient
+     - c1
+     - 1, none when c1 = 1
+   * - ln, k ln10
+     - ln10, digits 1 to 34 and 35 to 68
+     - ``|k|``
+     - 1 (decimal128 2), none when k = 0
+
+The pass list holds up to three passes. ``o_borrow_req`` is raised from a register while a pass waits, a refused request stays up, and a grant in cycle s sends the pass on ``o_pass`` in s+1. A nine-bit line shifts a marker from each grant, and a product on ``i_pass_valid`` is taken only when the marker of a pass of the current operation reaches its end. Products return in issue order and are placed into W or B by the shift recorded with the pass.
+
+Final step
+~~~~~~~~~~
+
+The value (E, or the magnitude of B) is cut after its leading digit. Under roundTowardPositive, roundTowardNegative and roundTowardZero the unit adds 5 at significant digit p+5 and tests digits p+1 to p+4. When they are all zero, the record carries the p leading digits with sticky clear, raises inexact in ``flags`` (and underflow below 10^emin) and sets ``pref_exp`` to ``exp``. Otherwise, and always under the two rounding-to-nearest directions, the record carries p+2 digits with sticky set. The record is faithful when the datapath error stays below half a unit of digit p+4, and the iteration counts keep it below a tenth of that.
+
+.. list-table:: Rounding record from vdf_elem
+   :header-rows: 1
+
+   * - Result
+     - Value
+     - ``pref_exp``
+     - ``flags``
+   * - computed
+     - p+2 digits with sticky, or p digits after the final step
+     - equal to ``exp``
+     - inexact and underflow after the final step only
+   * - exact (exp and 10^x of zero, 10^n, ln 1, log10 10^n)
+     - the exact value
+     - 0
+     - none
+   * - overflow, underflow
+     - 10^(p+1) with sticky at exponent 20000 - p - 1 or -20000 - p - 1
+     - equal to ``exp``
+     - none
+   * - exp and 10^x of a tiny argument
+     - 10^(p+1) with sticky at exponent -(p+1), or p+2 nines with sticky at exponent -(p+2)
+     - equal to ``exp``
+     - none
+   * - NaN argument
+     - quiet NaN with the payload and sign of the argument
+     -
+     - invalid for a signaling NaN
+
+Special arguments
+~~~~~~~~~~~~~~~~~
+
+The decode cycle sends these to the request without iterating.
+
+* Exp and 10^x treat an argument with ``|x| >= 20000`` as certain overflow or underflow, and one whose adjusted exponent is at most -(p+3) (exp) or -(p+4) (10^x) as tiny, which gives 1 plus or minus a sticky.
+* 10^x of an integer returns 1 at exponent n. A value outside the format overflows or underflows in vdf_round.
+* Ln and log10 of a zero give -infinity with division by zero, of a negative number invalid, of one +0, and log10 of 10^n the integer n.
+* Infinities and NaNs follow the special-argument table of the interface manual.
+
+Sequencing
+~~~~~~~~~~
+
+The operation arrives in cycle c, where the leading zeros are counted and the coefficient is normalized. Cycle c+1 decodes the argument, loads the pass list and the first W or B terms.
+
+.. list-table:: Cycle of each step with immediate grants (i_valid in cycle c)
+   :header-rows: 1
+
+   * - Step
+     - exp, ``|x| >= 1``
+     - 10^x
+     - ln, log10
+   * - first pass granted
+     - c+2
+     - c+2
+     - c+2
+   * - second round of passes granted
+     - c+12
+     -
+     -
+   * - last product taken
+     - c+21 (c+22)
+     - c+12 (c+13)
+     - c+11 (first factor)
+   * - first digit
+     - c+22 (c+23)
+     - c+13 (c+14)
+     - c+12 to c+17 (j = 2 to 4, two cycles each)
+   * - last digit
+     - c+42 (c+62)
+     - c+33 (c+53)
+     - c+38 (c+56)
+   * - E update, correction
+     - c+43, c+44 (c+63, c+64)
+     - c+34, c+35 (c+54, c+55)
+     -
+   * - B resolved, magnitude
+     -
+     -
+     - c+39, c+40 (c+57, c+58)
+   * - final step
+     - c+45 (c+65)
+     - c+36 (c+56)
+     - c+41 (c+59)
+   * - ``o_req``
+     - c+46 (c+66)
+     - c+37 (c+57)
+     - c+42 (c+60)
+   * - ``o_valid``
+     - c+47 (c+67)
+     - c+38 (c+58)
+     - c+43 (c+61)
+
+Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass and gives ``o_valid`` in c+27 (c+46). A logarithm near one starts without a pass and gives ``o_valid`` in c+31 (c+49) for a long run. A special argument gives ``o_valid`` in c+3. Every refused borrow request and every cycle without a grant adds one cycle.
+
+Flush and request
+~~~~~~~~~~~~~~~~~
+
+A flush that covers the operation's tag, in any cycle including the arrival cycle, returns the sequencer to idle, empties the pass list and clears the marker line, so products of its passes still in flight are ignored. ``o_req`` comes from a register and is gated by the same flush condition, so it drops in the flush cycle itself, and a grant in that cycle does not raise ``o_valid``. A grant loads ``o_rnd`` from the record in the same cycle, so ``o_valid`` follows one cycle after the grant.
+
+Elementary function numerics
+----------------------------
+
+vdf_elem computes exp and 10^x with the decimal antilogarithm recurrence of A New Decimal Antilogarithmic Converter, section III, and ln and log10 with the matching multiplicative normalization. One datapath of decimal128 width serves both formats. A decimal64 operation runs fewer digit steps on the same registers and so carries more guard digits than it needs. The constants and tables are generated by ``rtl/gen_vdf_elem_pkg.py`` into ``vdf_elem_pkg`` from values computed at 160 digits.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Integer digits
+     - Fraction digits
+     - Form
+   * - W, scaled remainder
+     - 2, ten's complement modulo 100
+     - 44
+     - carry-save, one BCD sum digit and one carry bit per position
+   * - E, antilogarithm product
+     - 1
+     - 44
+     - BCD, updated by one 3:2 compression and one carry-propagate adder per step
+   * - B, logarithm accumulator
+     - 5, ten's complement
+     - 47
+     - carry-save
+   * - logarithm table terms
+     - 2, ten's complement
+     - 46
+     - constant, rounded to nearest
+
+W is the only register in the digit-selection loop. E follows W one digit step behind, so its carry chain is outside that loop. E keeps 44 fraction digits for a result of at most 34, and B keeps 47.
+
+Antilogarithm
+~~~~~~~~~~~~~
+
+The argument is reduced to m in the natural-log domain. The recurrence drives W[j] = 10^j (m - sum of ln(1 + e_i 10^-i)) towards zero while E collects the product of the factors (1 + e_i 10^-i), and the result is E 10^k.
+
+For exp, an argument with \|x\| >= 1 takes k = floor(\|x\| / ln 10), plus one when x > 0, from one borrowed pass of the 17 leading digits of x times 1/ln 10. A second round of passes forms m = x - k ln 10. An argument with \|x\| < 1 keeps k = 0 and m = x. For 10^x, x = n + f with an integral n, m = f ln 10 comes from one round of passes, and a positive fraction is moved to (-ln 10, 0] by raising n by one.
+
+.. list-table:: Borrowed passes of the antilogarithm
+   :header-rows: 1
+
+   * - Function
+     - Decimal64
+     - Decimal128
+   * - exp, \|x\| >= 1
+     - 1/ln 10 (34 digits) times x, then ln 10 (34 digits) times k
+     - 1/ln 10 times x, then ln 10 as two 34-digit parts times k (two passes)
+   * - exp, \|x\| < 1
+     - none
+     - none
+   * - 10^x, non-integral x
+     - ln 10 (34 digits) times the high and the low 17 digits of f (two passes)
+     - the same, and the low part of ln 10 times the high digits of f (three passes)
+
+The error budget needs ln 10 to about 23 digits in decimal64 and 43 in decimal128, because k reaches 400 and 6200 in range. It is carried to 34 and 68 digits, since a pass takes a 34-digit operand anyway. 1/ln 10 only has to give k, so its 34 digits are far more than enough.
+
+In decimal128 the k estimate uses a truncated x, so it can be one too small when \|x\| / ln 10 lies within about 10^-12 above an integer. m then lies just outside (-ln 10, 0], which the first-digit table accepts, and E can end just below 0.1 or just above 1. Decimal128 takes one more digit step than decimal64 for that reason, because E below 0.1 makes digit p+2 ten times smaller. In decimal64 the whole of x fits the 17-digit operand and k is exact.
+
+The first digit generalizes the single e_1 of the reference. W[1] = 10 m is read to its tenths digit from the three leading digits of the redundant sum (index v from -250 to 105, estimate error below 0.112). The entry holds E[2] = exp(m_c), rounded to three fraction digits, and 100 ln E[2] in W format, where m_c = (v/10 + 0.0555)/10 is the centre of the interval of m that v stands for. The reference needs half- and quarter-step values because its factor must come from a short list while its index is coarse. Here the index resolves m to 0.01, so each entry carries its own four-digit factor, and W[2] = 10 W[1] - 100 ln E[2] satisfies \|W[2]\| <= 1.2.
+
+From j = 2 the digit is chosen by rounding an estimate of W[j]. The estimate adds the four leading sum digits and the carry bits at those positions without the carry from below, so it lies between W - 0.0112 and W. The digit is the integer part of the estimate plus one when its tenths digit is 5 or more, which keeps W[j] - e_j in [-0.5, 0.512). The step is
+
+    W[j+1] = 10 W[j] - 10^(j+1) ln(1 + e_j 10^-j)
+
+with the term taken from a table for j = 2 to 40, rounded to nearest even at 44 fraction digits. The term differs from 10 e_j by less than 0.2 from j = 3, so \|W[j]\| <= 5.3 and \|e_j\| <= 5 from j = 3 on, while \|e_2\| <= 1. Table entries for larger digits are never reached.
+
+E starts at E[2] and takes E[j+1] = E[j] + e_j E[j] 10^-j, with e_j split into a multiple of five (0, 5 or 10) and a digit from -2 to 2. Both multiples of E are shifted right by j digits and truncated before their ten's complement is taken. After the last digit J, the remainder L = W[J+1] 10^-(J+1) is added to E directly, which stands for E (1 + L) with E taken as 1 and leaves an error of (1 - E) L.
+
+.. list-table:: Digit steps of the antilogarithm
+   :header-rows: 1
+
+   * - Format
+     - Last digit index J
+     - Steps
+   * - decimal64
+     - 21
+     - j = 2 to 21
+   * - decimal128
+     - 40
+     - j = 2 to 40
+
+Logarithm
+~~~~~~~~~
+
+The normalized coefficient gives x = m 10^k with m in [0.5, 5), so that ln m and k ln 10 never cancel for k != 0. A first factor c1 with three significant digits close to 1/m, indexed by the two leading coefficient digits, is applied by one borrowed pass of m times c1, and W[2] = 100 (m c1 - 1) lies in (-5.2, 10.5). c1 is 1 for m in [0.95, 1.1), where the pass is skipped. The accumulator starts at B = k ln 10 - ln c1 for ln, with k ln 10 from one pass in decimal64 and two in decimal128, and at B = k - log10 c1 for log10, which needs no pass.
+
+Each step multiplies M = 1 + W 10^-j by (1 + e_j 10^-j) and subtracts the logarithm of that factor from B.
+
+    W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j)
+
+The multiple of W is formed from the sum digits and carry bits as unsigned numbers and corrected when the redundant sum has wrapped modulo 100. The wrap is read from the five-digit estimate. It cannot be mistaken because \|W\| <= 10.5 keeps the unsigned sum away from 50.
+
+.. list-table:: Digit selection of the logarithm
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - j = 2
+     - e = -round(W / (1 + W/100)) by 18 thresholds, which covers the whole W[2] range
+   * - j = 3 and 4, and the first step near 1
+     - e = -round(West + 0.0005) from the five-digit estimate, whose error is below 0.00112
+   * - later steps
+     - e_(j+1) = -round(10 (West[j] + e_j) + 0.0056), chosen during step j
+
+The last rule ignores e_j W[j] 10^(1-j), which is at most 0.09 from j = 4, and \|W\| stays below 5.3. The logarithm terms 10^j ln(1 + e 10^-j) and 10^j log10(1 + e 10^-j) come from a table for j <= 22. Beyond it two series terms are used, e and -e^2 10^-j / 2, both divided by ln 10 for log10. The table stops at 22 because the neglected cubic term is then below 10^-7 of a unit of digit p+2 in every accumulator frame, the near-1 frames included.
+
+.. list-table:: Digit steps of the logarithm
+   :header-rows: 1
+
+   * - Format
+     - Steps
+   * - decimal64
+     - j = j0 to j0 + 23
+   * - decimal128
+     - j = j0 to j0 + 41
+
+Near 1
+~~~~~~
+
+An argument with k = 0 and c1 = 1 has m = 1 + u with \|u\| < 0.1, and its logarithm is close to u. An accumulator of fixed scale would lose the leading zeros of u, so the normalization starts later with a scaled accumulator. Let s be the number of zero digits after the leading 1 of m, or for m < 1 the number of leading nines of m less one (all 34 when every digit is a nine). With sigma = max(0, s - 2), the first step is j0 = sigma + 2 with W[j0] = 10^j0 u, every logarithm term is placed sigma digits higher in B, and the result is B 10^-(47 + sigma). The scaled result is then at least 0.95 10^-4, so the relative precision does not depend on u. Other arguments start at j0 = 2.
+
+Final step
+~~~~~~~~~~
+
+The unit hands vdf_round p+2 digits and sticky. Let x be the exact value and x' the datapath value, with \|x' - x\| < b, where b is half a unit of digit p+4 of x'. Under roundTowardPositive, roundTowardNegative and roundTowardZero, the final step adds b to x' and looks at digits p+1 to p+4 of the sum T.
+
+* When they are all zero, T and x lie less than 2b from the p-digit number a below T. The record is a exactly, with sticky clear, the inexact flag raised, the underflow flag raised below 10^emin, and the preferred exponent equal to the record exponent. a is one of the two p-digit neighbours of x.
+* Otherwise T and x lie strictly between the same two p-digit numbers. The record is p+2 digits of T with sticky set, and every directed rounding of it equals that of x.
+
+Under roundTiesToEven and roundTiesToAway the record is p+2 digits of x' with sticky set. Rounding to nearest is faithful for any error below half an ulp, and it differs from the correct rounding only when a midpoint lies between x and x'.
+
+Error bounds
+~~~~~~~~~~~~
+
+The bounds are in units of digit p+2 of the result. Every path must stay below b = 0.005.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Term
+     - Bound
+   * - exp, 10^x
+     - (1 - E) L with \|W[J+1]\| <= 5.3 and E of at least 0.1, J = p + 5
+     - 0.9 * 5.3 * 10^-(J+1) / 10^-(p+2) = 4.8e-4
+   * - exp in decimal128 with k one too small
+     - the same term with E just below 0.1, J = 40
+     - 0.9 * 5.3 * 10^-41 / 10^-37 = 4.8e-4
+   * - exp in decimal128 near 1
+     - x^2/2 and the truncation of x
+     - below 5e-5
+   * - exp, 10^x
+     - reduction of m, table rounding, truncation of the E multiples
+     - below 1e-6
+   * - ln, log10 with k != 0 or c1 != 1
+     - remainder W 10^-(j_end+1), dropped, over a result of at least 0.022
+     - below 1e-5
+   * - ln, log10 near 1
+     - the same remainder over a scaled result of at least 0.95 10^-4
+     - 5.6e-4
+   * - ln, log10
+     - table rounding, series terms, floors in B, truncation of the W multiples
+     - below 5e-5
+
+The sum stays below 7e-4, about a seventh of b, so every result is faithful. Under roundTiesToEven a result can be wrong only when x lies within 7e-6 ulp of a midpoint.
+
+Special arguments
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Argument
+     - Record
+   * - exp or 10^x with \|x\| >= 2 10^4
+     - 1 with an exponent beyond the range and sticky set, so that vdf_round overflows or underflows in the operation's direction
+   * - exp in decimal128 with an adjusted exponent of -21 or less
+     - B = 1 + x, with x truncated at 47 fraction digits, through the final step (x^2/2 is below 5e-41)
+   * - exp with \|x\| < 10^-(p+2), 10^x with \|x\| < 10^-(p+3)
+     - 1 with sticky for x > 0, p+2 nines times 10^-(p+2) with sticky for x < 0
+   * - 10^x of an integer n, log10 of 10^n, ln of 1
+     - the exact result with preferred exponent 0
+   * - zero, infinity, NaN, negative logarithm argument
+     - as in the interface manual
+
+Model check
+~~~~~~~~~~~
+
+``dv/unit/elem/elem_model.py`` follows the datapath digit for digit, including the carry-save sums, the estimates and every truncation. It is a design aid and never a source of expected values. Its check draws arguments over the whole range, dense near 0, near 1 and near the overflow and underflow thresholds, adds a fixed list of edge cases, compares with Python's decimal module at 100 digits, and exits with a nonzero status when a bound or the roundTiesToEven target fails.
+
+The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 200000 --seed 11``, which draws 200,000 decimal64 and 50,000 decimal128 arguments per function. All 26 edge cases pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Function
+     - Arguments
+     - Largest error (digit p+2)
+     - Correct under roundTiesToEven
+     - Not faithful
+   * - decimal64
+     - exp
+     - 200,000
+     - 4.5e-4
+     - 99.9995%
+     - 0
+   * - decimal64
+     - 10^x
+     - 200,000
+     - 4.5e-4
+     - 100%
+     - 0
+   * - decimal64
+     - ln
+     - 200,000
+     - 5.0e-5
+     - 100%
+     - 0
+   * - decimal64
+     - log10
+     - 200,000
+     - 2.2e-4
+     - 100%
+     - 0
+   * - decimal128
+     - exp
+     - 50,000
+     - 4.5e-4
+     - 100%
+     - 0
+   * - decimal128
+     - 10^x
+     - 50,000
+     - 4.5e-5
+     - 100%
+     - 0
+   * - decimal128
+     - ln
+     - 50,000
+     - 5.0e-5
+     - 100%
+     - 0
+   * - decimal128
+     - log10
+     - 50,000
+     - 2.2e-4
+     - 100%
+     - 0
+
+The largest \|W\| seen was 5.14 in the antilogarithm and 5.25 in the logarithm, inside the bound of 5.3.
+
 vdf_cvt
 -------
 

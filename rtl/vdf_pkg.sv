@@ -56,11 +56,7 @@ package vdf_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // pipes present, one bit per pipe_e value; operations of the others complete as illegal
-`ifdef VDF_PIPES_BUILT
-  localparam logic [4:0] PIPES_BUILT = `VDF_PIPES_BUILT;
-`else
-  localparam logic [4:0] PIPES_BUILT = 5'b10111;
-`endif
+  localparam logic [4:0] PIPES_BUILT = 5'b11111;
 
   // multiplier array and borrowed passes
   localparam int MUL_B_DIGITS = 17;

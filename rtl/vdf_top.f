@@ -1,6 +1,8 @@
 rtl/vdf_pkg.sv
 rtl/vdf_round_pkg.sv
+rtl/vdf_mul_pkg.sv
 rtl/vdf_div_pkg.sv
+rtl/vdf_elem_pkg.sv
 rtl/vdf_reserve.sv
 rtl/vdf_operand_select.sv
 rtl/vdf_issue.sv
@@ -12,7 +14,6 @@ rtl/vdf_bcd_add.sv
 rtl/vdf_align.sv
 rtl/vdf_add.sv
 rtl/vdf_hold.sv
-rtl/vdf_mul_pkg.sv
 rtl/vdf_mul_csa.sv
 rtl/vdf_mul_tree.sv
 rtl/vdf_mul_array.sv
@@ -23,6 +24,10 @@ rtl/vdf_div_select.sv
 rtl/vdf_div_step.sv
 rtl/vdf_div_final.sv
 rtl/vdf_div.sv
+rtl/vdf_elem_arg.sv
+rtl/vdf_elem_iter.sv
+rtl/vdf_elem_log.sv
+rtl/vdf_elem_final.sv
 rtl/vdf_elem.sv
 rtl/vdf_cvt.sv
 rtl/vdf_dpd_encode.sv
