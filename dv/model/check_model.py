@@ -977,6 +977,132 @@ def elem_string_check(model, rng):
     return passed, failed
 
 
+ELEM_NAMES = {0x18: "exp", 0x19: "ln", 0x1A: "log10", 0x1B: "exp10"}
+ELEM_REGIONS = ["near 1", "threshold", "34 digits", "special", "general"]
+
+
+def exponential_thresholds(fmt, op):
+    """Overflow, subnormal, smallest subnormal and zero under roundTiesToEven."""
+    wide = Context(prec=3 * fmt.p + 10, Emax=10**8, Emin=-(10**8), traps=[])
+    powers = [Decimal(fmt.emax + 1), Decimal(fmt.emin), Decimal(fmt.qmin),
+              wide.add(wide.log10(Decimal("0.5")), fmt.qmin)]
+    if op == 0x1B:
+        return powers
+    return [wide.multiply(wide.ln(Decimal(10)), power) for power in powers]
+
+
+def elem_region(op, fmt, a):
+    value = decode(fmt, a)
+    if value[0] != "F" or value[2] == 0 or (op in (0x19, 0x1A) and value[1]):
+        return "special"
+    number = to_decimal(value)
+    if op in (0x18, 0x1B):
+        if abs(number) < Decimal("0.001"):
+            return "near 1"
+        if any(abs(number - edge) < 1 for edge in exponential_thresholds(fmt, op)):
+            return "threshold"
+    elif abs(number - 1) < Decimal("0.001") or number.adjusted() in (fmt.emax, fmt.emin - 1):
+        return "near 1" if abs(number - 1) < 1 else "threshold"
+    if fmt.wide and len(str(value[2])) == fmt.p:
+        return "34 digits"
+    return "general"
+
+
+def elem_class_cases(rng):
+    """Near 1, at the thresholds and with 34-digit decimal128 arguments, in every direction."""
+    cases = []
+    for fmt_index, fmt in enumerate(FORMATS):
+        for rounding in range(5):
+            status = rng.randrange(5) << 16
+            for op in ELEMENTARY:
+                if op in (0x19, 0x1A):
+                    for k in range(1, fmt.p + 1):
+                        for coef in (10**k + 1, 10**k - 1):
+                            if coef >= 10**fmt.p:
+                                continue
+                            cases.append((op, fmt_index, rounding, encode(fmt, ("F", 0, coef, -k)), 0, 0, 0,
+                                          status))
+                    # the largest and smallest numbers, next to the thresholds of the result
+                    for value in (("F", 0, 10**fmt.p - 1, fmt.qmax), ("F", 0, 1, fmt.qmin),
+                                  ("F", 0, 10 ** (fmt.p - 1) - 1, fmt.qmin),
+                                  ("F", 0, 10 ** (fmt.p - 1) + 1, fmt.qmin)):
+                        cases.append((op, fmt_index, rounding, encode(fmt, value), 0, 0, 0, status))
+                else:
+                    for k in range(1, fmt.p + 6):
+                        coef = rng.randrange(1, 10**fmt.p)
+                        exp = -k - len(str(coef)) + 1
+                        if exp >= fmt.qmin:
+                            cases.append((op, fmt_index, rounding,
+                                          encode(fmt, ("F", rng.randrange(2), coef, exp)), 0, 0, 0, status))
+                    for edge in exponential_thresholds(fmt, op):
+                        centre = Context(prec=fmt.p, rounding=ROUND_DOWN).plus(edge)
+                        value = from_decimal(centre)
+                        coef = value[2] * 10 ** (fmt.p - len(str(value[2])))
+                        exp = value[3] - (fmt.p - len(str(value[2])))
+                        for step in (-2, -1, 0, 1, 2):
+                            cases.append((op, fmt_index, rounding,
+                                          encode(fmt, ("F", value[1], coef + step, exp)), 0, 0, 0, status))
+                if fmt.wide:
+                    for _ in range(12):
+                        if op == 0x18:
+                            edge = exponential_thresholds(fmt, op)[rng.randrange(4)]
+                            shift = Decimal((rng.randrange(2), (1,), -rng.randint(0, 29)))
+                            number = Context(prec=fmt.p).add(edge, shift)
+                            value = from_decimal(number)
+                            if len(str(value[2])) < fmt.p:
+                                continue
+                        elif op == 0x1B:
+                            whole = rng.choice([0, rng.randrange(10), rng.randrange(6144)])
+                            places = fmt.p - (len(str(whole)) if whole else 0)
+                            coef = whole * 10**places + rng.randrange(10 ** (places - 1), 10**places)
+                            value = ("F", rng.randrange(2), coef, -places)
+                        else:
+                            value = ("F", 0, rng.randrange(10 ** (fmt.p - 1), 10**fmt.p),
+                                     rng.randint(fmt.qmin, fmt.qmax))
+                        cases.append((op, fmt_index, rounding, encode(fmt, value), 0, 0, 0, status))
+    return cases
+
+
+def elem_coverage_check(model, cases):
+    """Every function, format and direction, and every region of every function and format."""
+    passed = failed = skipped = 0
+    seen = {}
+    for case in cases:
+        op, fmt_index, rounding, a = case[:4]
+        fmt = FORMATS[fmt_index]
+        want = expect(*case)
+        if want.skip:
+            skipped += 1
+            continue
+        got = model.exec(*case)
+        if got != want.fields():
+            failed += 1
+            if failed <= 20:
+                print(f"elementary class mismatch: {describe(case)}: model {got[0]:032x} flags {got[2]:x}, "
+                      f"expected {want.result:032x} flags {want.flags:x}")
+            continue
+        passed += 1
+        direction = (case[7] >> 16) & 7 if rounding == 7 else rounding
+        region = elem_region(op, fmt, a)
+        for key in ((op, fmt.wide, "rounding", direction), (op, fmt.wide, "region", region)):
+            seen[key] = seen.get(key, 0) + 1
+    for op in ELEMENTARY:
+        for wide in (False, True):
+            name = f"{ELEM_NAMES[op]} {'decimal128' if wide else 'decimal64'}"
+            directions = [seen.get((op, wide, "rounding", r), 0) for r in range(5)]
+            regions = [seen.get((op, wide, "region", r), 0) for r in ELEM_REGIONS]
+            print(f"elementary coverage {name}: directions {directions}, "
+                  + ", ".join(f"{r} {n}" for r, n in zip(ELEM_REGIONS, regions)))
+            needed = [r for r in ELEM_REGIONS if r != "34 digits" or wide]
+            empty = [f"direction {r}" for r in range(5) if directions[r] == 0]
+            empty += [r for r in needed if seen.get((op, wide, "region", r), 0) == 0]
+            if empty:
+                failed += 1
+                print(f"elementary coverage {name}: nothing checked for {', '.join(empty)}")
+    print(f"elementary classes: {passed} passed, {failed} failed, {skipped} skipped")
+    return passed, failed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, help="build folder for the shared library")
@@ -1040,6 +1166,7 @@ def main():
             case[3] = encode(fmt, ("F", 0, coef, exp))
         elem_cases.append(tuple(case))
     tally(run_cases(model, elem_cases, "elementary"))
+    tally(elem_coverage_check(model, elem_cases + elem_class_cases(rng)))
     tally(elem_string_check(model, rng))
 
     print(f"model-check: {total_pass} passed, {total_fail} failed")

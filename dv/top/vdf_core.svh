@@ -92,6 +92,24 @@ class vdf_core;
   longint                         op_accepts;
   longint                         load_accepts;
 
+  // faithful elementary results: the operation's direction, then toward +inf and -inf
+  typedef struct packed {
+    data_t              result;
+    flags_t             flags;
+    logic               trap;
+    logic [CAUSE_W-1:0] cause;
+    logic               writes;
+  } elem_option_t;
+  typedef elem_option_t [2:0] elem_options_t;
+
+  elem_options_t       elem_option      [128];
+  logic          [2:0] elem_live        [128];
+  bit                  elem_collect;
+  vdf_instr            elem_done        [  $];
+  data_t               elem_done_data   [  $];
+  longint              elem_checked;
+  longint              elem_not_nearest;
+
   function new(virtual vdf_tb_if bus, vdf_stimulus source);
     vif = bus;
     stim = source;
@@ -244,17 +262,64 @@ class vdf_core;
         vdf_stimulus::chance(offer_unready_percent);
   endfunction
 
+  // elementary operations
+  static function bit elementary(logic [OPC_W-1:0] opcode);
+    return opcode inside {OP_EXP, OP_LN, OP_LOG10, OP_EXP10};
+  endfunction
+
+  // a faithful result whose candidates differ, still to be seen at its commit
+  function bit elem_open(vdf_instr ins);
+    return ins.lane == LANE_OP && elementary(ins.opcode) && !ins.illegal &&
+        $countones(elem_live[ins.tag]) > 1;
+  endfunction
+
+  function bit reads_result(vdf_instr ins, vdf_instr producer);
+    logic [NUM_SRC-1:0] used;
+    if (ins.lane == LANE_STORE) return ins.mem_reg == producer.dst;
+    if (ins.lane != LANE_OP) return 1'b0;
+    if (ins.opcode == OP_SR_READ) return 1'b1;
+    used = op_sources(opcode_e'(ins.opcode));
+    for (int s = 0; s < NUM_SRC; s++) if (used[s] && ins.src[s] == producer.dst) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Readers of a faithful result and status reads are held until it commits, because its value is
+  // only known from the register write.
+  function bit waits_for_elem(vdf_instr ins, vdf_instr ahead);
+    if (ahead != null && ahead.lane == LANE_OP && elementary(
+            ahead.opcode
+        ) && ins.lane == LANE_STORE && ins.mem_reg == ahead.dst)
+      return 1'b1;
+    foreach (inflight[i]) if (elem_open(inflight[i]) && reads_result(ins, inflight[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void elem_adopt(vdf_instr ins, int k);
+    ins.result = elem_option[ins.tag][k].result;
+    ins.flags = elem_option[ins.tag][k].flags;
+    ins.trap = elem_option[ins.tag][k].trap;
+    ins.cause = elem_option[ins.tag][k].cause;
+    ins.writes_reg = elem_option[ins.tag][k].writes;
+  endfunction
+
+  function void elem_summary();
+    $display("measure: %0d elementary results checked at commit, %0d not correctly rounded",
+             elem_checked, elem_not_nearest);
+  endfunction
+
   function void plan_dispatch();
     vdf_instr first;
     vdf_instr second;
     if (pending.size() == 0) return;
     first = pending[0];
+    if (waits_for_elem(first, null)) return;
     if (!offer(lane_ready(first))) return;
     if (first.on_op_lane()) plan_op = first;
     else plan_mem = first;
     // the younger lane is offered only while the older one transfers
     if (!lane_ready(first) || pending.size() < 2) return;
     second = pending[1];
+    if (waits_for_elem(second, first)) return;
     if (second.on_op_lane() == first.on_op_lane() || !offer(lane_ready(second))) return;
     if (second.on_op_lane()) plan_op = second;
     else plan_mem = second;
@@ -517,6 +582,33 @@ class vdf_core;
     ins.writes_reg = writes_reg != 0;
     ins.new_status_valid = new_status_valid != 0;
     ins.new_status = new_status;
+    if (elementary(ins.opcode) && !ins.illegal) evaluate_elem(ins);
+  endfunction
+
+  function void evaluate_elem(vdf_instr ins);
+    elem_live[ins.tag] = 3'b001;
+    for (int k = 0; k < 3; k++) begin
+      elem_option_t option;
+      bit [127:0] result;
+      bit [63:0] int_result;
+      bit [63:0] new_status;
+      int unsigned flags;
+      int unsigned trap;
+      int unsigned cause;
+      int unsigned writes_reg;
+      int unsigned new_status_valid;
+      if (k == 0) begin
+        option = '{ins.result, ins.flags, ins.trap, ins.cause, ins.writes_reg};
+      end else begin
+        vdf_model_exec(32'(ins.opcode), 32'(ins.format), k == 1 ? 32'(RM_UP) : 32'(RM_DOWN),
+                       ins.operand[0], ins.operand[1], ins.operand[2], ins.int_operand,
+                       ins.status_in, result, int_result, flags, trap, cause, writes_reg,
+                       new_status_valid, new_status);
+        option = '{result, flags_t'(flags), trap != 0, CAUSE_W'(cause), writes_reg != 0};
+        if (option != elem_option[ins.tag][0]) elem_live[ins.tag][k] = 1'b1;
+      end
+      elem_option[ins.tag][k] = option;
+    end
   endfunction
 
   function void accept(vdf_instr ins);
@@ -644,8 +736,36 @@ class vdf_core;
     foreach (taken[i]) accept(taken[i]);
   endfunction
 
+  // keep the candidates that give the report seen, and take the first of them
+  function void check_elem_report(vdf_instr ins);
+    bit [2:0] fit = '0;
+    for (int k = 0; k < 3; k++)
+    if (elem_live[ins.tag][k] && vif.opc_trap == elem_option[ins.tag][k].trap &&
+        vif.opc_cause == elem_option[ins.tag][k].cause && vif.opc_int == 64'd0)
+      fit[k] = 1'b1;
+    if (fit == '0) begin
+      fail($sformatf(
+           "report %0s: expected %0s or a directed rounding, seen trap %0d cause %0d int %016h",
+           ins.describe(),
+           ins.expected_text(),
+           vif.opc_trap,
+           vif.opc_cause,
+           vif.opc_int
+           ));
+      return;
+    end
+    pass();
+    if (!fit[0]) begin
+      elem_adopt(ins, fit[1] ? 1 : 2);
+      spec.copy_from(committed);
+      foreach (inflight[i]) spec.apply(inflight[i]);
+    end
+    elem_live[ins.tag] = fit;
+  endfunction
+
   function void check_report(vdf_instr ins);
-    if (!ins.operands_known)
+    if (ins.operands_known && elementary(ins.opcode) && !ins.illegal) check_elem_report(ins);
+    else if (!ins.operands_known)
       fail($sformatf("cannot check, a source register is undefined: %0s", ins.describe()));
     else if (vif.opc_trap != ins.trap || vif.opc_cause != ins.cause || vif.opc_int != ins.int_result)
       fail($sformatf(
@@ -742,12 +862,41 @@ class vdf_core;
     end
   endfunction
 
+  // take the candidate that the register write shows, returning 1 when it is not the one assumed
+  function bit resolve_elem(vdf_instr ins, int index, data_t seen_data[$]);
+    int chosen = -1;
+    bit seen = !ins.trap && ins.writes_reg && index < seen_data.size();
+    if (elem_collect) begin
+      elem_done.push_back(ins);
+      elem_done_data.push_back(seen ? seen_data[index] : '0);
+    end
+    if (!seen) return 1'b0;
+    for (int k = 0; k < 3; k++)
+    if (chosen < 0 && elem_live[ins.tag][k] && elem_option[ins.tag][k].writes &&
+        seen_data[index] == elem_option[ins.tag][k].result)
+      chosen = k;
+    if (chosen < 0) return 1'b0;
+    elem_checked++;
+    if (elem_option[ins.tag][chosen].result != elem_option[ins.tag][0].result) elem_not_nearest++;
+    if (ins.result == elem_option[ins.tag][chosen].result) return 1'b0;
+    elem_adopt(ins, chosen);
+    return 1'b1;
+  endfunction
+
   function void observe_commits();
     reg_t  want_reg [$];
     data_t want_data[$];
     string want_what[$];
     reg_t  seen_reg [$];
     data_t seen_data[$];
+    bit    respec;
+
+    for (int p = 0; p < NUM_CMT; p++) begin
+      if (vif.rf_wr_en[p]) begin
+        seen_reg.push_back(vif.rf_wr_addr[p]);
+        seen_data.push_back(vif.rf_wr_data[p]);
+      end
+    end
 
     commit_last_cycle = plan_commit.size() > 0;
     foreach (plan_commit[k]) begin
@@ -771,6 +920,8 @@ class vdf_core;
         end
         LANE_STORE: store_out.push_back(ins);
         default: begin
+          if (elementary(ins.opcode) && !ins.illegal)
+            respec |= resolve_elem(ins, want_reg.size(), seen_data);
           if (ins.trap) begin
             expect_trap = 1'b1;
             expect_trap_tag = ins.tag;
@@ -791,13 +942,11 @@ class vdf_core;
       endcase
       committed.apply(ins);
     end
-
-    for (int p = 0; p < NUM_CMT; p++) begin
-      if (vif.rf_wr_en[p]) begin
-        seen_reg.push_back(vif.rf_wr_addr[p]);
-        seen_data.push_back(vif.rf_wr_data[p]);
-      end
+    if (respec) begin
+      spec.copy_from(committed);
+      foreach (inflight[i]) spec.apply(inflight[i]);
     end
+
     for (int i = 0; i < want_reg.size() || i < seen_reg.size(); i++) begin
       if (i >= seen_reg.size())
         fail($sformatf("register write missing at commit: %0s", want_what[i]));
