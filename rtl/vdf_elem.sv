@@ -672,6 +672,10 @@ module vdf_elem
       {o_req, o_valid, o_borrow_req, o_pass_valid}
   ));
 
+  // every request and valid output leaves reset low
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !o_req && !o_valid && !o_borrow_req && !o_pass_valid);
+
   // record width: p+2 digits with sticky
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_rnd.cls == CLS_FINITE && o_rnd.sticky |->
