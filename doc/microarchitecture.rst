@@ -50,7 +50,7 @@ The records are defined in ``vdf_pkg``.
    * - ``ctl_t``
      - vdf_issue
      - every pipe
-     - tag, CB index, opcode, timing class and encoding, resolved rounding direction, destination, 64-bit integer operand, holding-line delay, illegal
+     - tag, CB index, opcode, result format and encoding (which set the timing class), source format and encoding, resolved rounding direction, destination, 64-bit integer operand, holding-line delay, illegal
    * - ``dec_t``
      - vdf_unpack
      - pipes

@@ -17,3 +17,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
+
+# The constant tables of vdf_elem are inferred as read-only memories, which map to logic.
+export SYNTH_MEMORY_MAX_BITS = 524288

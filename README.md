@@ -3,25 +3,34 @@
 Vilaine-DFPU is an IEEE 754-2008 decimal floating-point unit for decimal64 and decimal128 in the DPD and BID encodings, built to sit beside every core of a server processor. The core dispatches decoded operations on an operation lane and loads and stores on a memory lane. The unit keeps its own 32-entry 128-bit register file, reports each completion, and changes registers and flags only when the core commits the operation's tag. The target clock is 384 MHz on ASAP7.
 
 ```
- op lane ---> vdf_issue ---> vdf_unpack ---> vdf_add ---> vdf_hold ---> vdf_round ---> vdf_retire ---> completion
-              IQ 8           3 lanes         4/5 cycles   holding line  2/3 cycles     CB 16, RF 32x128,   report
-              scoreboard     DPD, BID                                   DPD, BID       status register
-              reservations   decode                                     encode          commit x2, flush, trap
-                 ^                                                                        |
- mem lane ---> vdf_lsq 16 <-- load data                       store data (at commit) <---+--> load-store unit
+ op lane ---> vdf_issue ---> vdf_unpack --+--> vdf_add --> vdf_hold --+
+              IQ 8           3 lanes      +--> vdf_mul <----------+   |
+              scoreboard     DPD, BID     |    8/10 cycles        |   |
+              reservations   decode       +--> vdf_div ---------- | --+--> vdf_round ---> vdf_retire ---> completion
+              late results                |    digit recurrence   |   |    2/3 cycles     CB 16, RF 32x128,   report
+                 ^                        +--> vdf_elem ----------+   |    DPD, BID       status register
+                 |                        |    borrowed passes        |    encode         commit x2, flush, trap
+                 |                        +--> vdf_cvt ---------------+                        |
+ mem lane ---> vdf_lsq 16 <-- load data                     store data (at commit) <-----------+--> load-store unit
                  |---> load completion
 ```
 
-The interface is specified in `doc/interface.rst`, the units in `doc/microarchitecture.rst`, and the review of the architecture in `doc/design_review.rst`. Software sees the status register through `include/vdf_regs.h`.
+The interface is specified in `doc/interface.rst`, the units and the numerical analysis of the elementary functions in `doc/microarchitecture.rst`, and the review of the architecture in `doc/design_review.rst`. Software sees the status register through `include/vdf_regs.h`.
 
-## Features that work
+## Features
 
-- Both lanes, the 8-entry issue queue with its scoreboard over the completion buffer and the older loads, operand bypass from the round output and the load-data port, and the reservation table for round slots, the holding line and the add arrival.
+Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the top level.
+
+- Both lanes, the 8-entry issue queue with its scoreboard over the completion buffer and the older loads, operand bypass from the round output and the load-data port, and the reservation table for round slots, the holding line, the add arrival, the multiplier array and the late results of the divider and the elementary unit.
 - Decode of every bit pattern of the four encodings, including non-canonical declets, out-of-range BID coefficients and NaN payloads.
-- Add, subtract, quiet and signaling compare, minimum, maximum, quantize, rescale, round to integral (both), copy, negate and abs, in every format and rounding direction, with canonical DPD and BID results.
-- Status read and write with dynamic rounding and trap enables, traps reported at completion and taken at commit.
-- The 16-entry completion buffer, two commit lanes, the 16-entry load and store queue with stores released at commit, and flush at any tag.
-- Illegal encodings, and the operations of the pipes not yet built, complete as illegal operations (cause 7) that write nothing.
+- Add, subtract, quiet and signaling compare, minimum, maximum, quantize, rescale, round to integral (both), copy, negate and abs.
+- Multiply and fused multiply-add on a 34-by-17-digit BCD array with a BCD-4221 carry-save tree, one decimal64 operation per cycle, decimal128 in two passes, and exact product-plus-addend alignment before rounding.
+- Divide, square root and remainder on a radix-10 recurrence with quotient digits -9 to 9 and a signed-digit residual.
+- exp, ln, log10 and 10^x on the decimal antilogarithm recurrence and its multiplicative normalization, with range reduction on borrowed multiplier passes and a separate path for arguments near 1.
+- Conversions between decimal64 and decimal128, between DPD and BID, to and from signed and unsigned 64-bit integers, and to and from packed decimal with digit and sign validation.
+- Rounding in the five directions with preferred exponents, clamping, overflow, underflow and subnormal results, and canonical DPD and BID encoding of every result.
+- Status read and write with dynamic rounding and trap enables, traps reported at completion and taken at commit, and data exceptions and illegal operations that always trap and write nothing.
+- The 16-entry completion buffer, two commit lanes, the 16-entry load and store queue with stores released at commit, and flush at any tag, including a divide or elementary operation in flight and its borrowed passes.
 
 ## Building and testing
 
@@ -30,64 +39,79 @@ The interface is specified in `doc/interface.rst`, the units in `doc/microarchit
 | `make lint` | Verilator `-Wall` and slang on `rtl/vdf_top.f` |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds and runs every test in `dv/tests.txt` |
+| `make accuracy` | runs the elementary-function accuracy target through the top-level testbench |
 | `make formal` | SymbiYosys proof of commit order and commit-only state changes on vdf_retire with a 4-entry buffer |
-| `make model-check` | checks the C reference model against Python's decimal module (not in CI) |
 | `make mutants` | applies each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs the test that catches it, or proves it equivalent with eqy |
+| `make model-check` | checks the C reference model against Python's decimal module (not in CI) |
 | `make synth` | synthesizes `vdf_top` with the OpenROAD flow for ASAP7 and times it at the slow corner (not in CI) |
 
-CI runs `.ci/run`, which calls `make lint elab test formal mutants`. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11 and gcc. slang, eqy and sby have no Debian package, so `.ci/run` stops when one is missing.
+CI runs `.ci/run`, which calls `make lint elab test formal mutants accuracy`. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11 and gcc. slang, eqy and sby have no Debian package, so `.ci/run` stops when one is missing. `vdf_elem_pkg` is a constant table generated by `rtl/gen_vdf_elem_pkg.py` and committed with it.
 
 ## Verification
 
-The reference model in `dv/model` is C code with its own arbitrary-precision decimal arithmetic, written from the interface manual and called over DPI. It covers every operation of the manual, including those of the pipes not yet built. `dv/top` holds the top-level testbench, with a core model that dispatches on both lanes, returns load data out of order, applies store backpressure, commits, traps, flushes and resets in mid-traffic, and a scoreboard that checks every report, register write, store and status-register value against the model. Bound assertions check that every accepted tag completes once or is flushed, that registers and flags change only at commit, and that every result written is canonical. `dv/ctrl` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, which lets it run the design-review cases and the FMA throughput streams before the multiplier exists. vdf_unpack and vdf_round have unit testbenches in `dv/unit` whose expected values come from Python's decimal module and encoders written in the generators.
+The reference model in `dv/model` is C code with its own arbitrary-precision decimal arithmetic, written from the interface manual and called over DPI. `dv/top` holds the top-level testbench, with a core model that dispatches on both lanes, returns load data out of order, applies store backpressure, commits, traps, flushes and resets in mid-traffic, and a scoreboard that checks every report, register write, store and status-register value against the model. For exp, ln, log10 and 10^x it accepts exactly the three results the interface manual allows (the operation's direction, toward negative and toward positive infinity, each with its own flags). Bound assertions check that every accepted tag completes once or is flushed, that registers and flags change only at commit, and that every result written is canonical. `dv/ctrl` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the design-review cases. vdf_unpack, vdf_round, vdf_mul, vdf_div and vdf_elem have unit testbenches in `dv/unit`, whose expected values come from Python's decimal module and Python integers. `dv/unit/elem/elem_model.py` is a bit-accurate model of the elementary datapath, used to check its error bounds and never as a source of expected values.
 
-Of the requirements' corner cases, quantize to an out-of-range exponent is covered by `top_corners`. The FMA cases, the exp and 10^x thresholds, the flush on the cycle the divider finishes and the non-canonical FMA operands wait for their pipes.
+The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger).
+
+`make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
+
+| Region | Share | exp and 10^x | ln and log10 |
+|---|---|---|---|
+| Whole domain | 34.5% | magnitude 10^-(p+3) up to the decade of the zero threshold, either sign | every exponent of the format, subnormals included |
+| Near 1 | 20% | 1 moved by less than 10^-k, k from 1 to p | 1 moved by less than 10^-k, k from 1 to p |
+| Near 0 | 15% | magnitude 10^-1 down to 10^-(p+6) | subnormals and the lowest 24 decades |
+| Large | 15% | magnitude 10 up to 1.02 times the zero threshold | the highest 24 decades |
+| Thresholds | 15% | beside overflow, the subnormal threshold, the smallest subnormal and the zero threshold | beside the largest number, 10^emin and powers of ten |
+| Special | 0.5% | zeros, infinities, NaNs, integers for 10^x | zeros, infinities, NaNs, negative numbers, powers of ten |
+
+The run fails when a result is not faithful, when an exact or special result differs from the manual's rule, or when fewer than 99.9% of either format's rounded results are correctly rounded. Every miss is printed with its argument, the expected value and the result.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| decimal64 add, cycles in vdf_add | 4 | 4 | `make test` (top_latency) |
-| decimal128 add, cycles in vdf_add | 5 | 5 | `make test` (top_latency) |
-| decimal64 add, dispatch to report | 10 (interface manual) | 10 | `make test` (top_latency) |
-| decimal128 add, dispatch to report | 12 (interface manual) | 12, 13 with two BID sources | `make test` (top_latency) |
+| add, cycles in vdf_add (decimal64, decimal128) | 4, 5 | 4, 5 | `make test` (top_latency) |
+| add, dispatch to report | 10, 12 (interface manual) | 10, 12 (13 with two BID sources) | `make test` (top_latency) |
+| multiply and FMA, cycles in vdf_mul | 8, 10 | 8, 10 | `make test` (top_mul_latency) |
+| multiply and FMA, dispatch to report | 14, 17 (interface manual) | 14, 17 (18 and 19 with two and three BID sources) | `make test` (top_mul_latency) |
+| divide, cycles in vdf_div (worst over hard operands) | at most 24, 44 | 23, 41 | `make test` (top_div_latency) |
+| square root, cycles in vdf_div | at most 24, 44 | 21, 39 | `make test` (top_div_latency) |
+| remainder with at most p quotient digits, cycles in vdf_div | at most 24, 44 | 22, 40 | `make test` (top_div_latency) |
+| remainder at the largest exponent difference | 24, 44 (missed, see the known issues) | 789, 12,327 | `make test` (top_div_latency) |
+| exp, cycles in vdf_elem (worst) | at most 48, 100 | 47, 67 | `make test` (top_elem_latency) |
+| elementary functions, dispatch to report (worst) | at most 54, 107 (interface manual) | 53, 74 | `make test` (top_elem_latency) |
+| 10^x, cycles in vdf_elem | at most 48, 100 | 38, 58 | `make test` (top_elem_latency) |
+| ln and log10, cycles in vdf_elem | at most 48, 100 | 43, 61 | `make test` (top_elem_latency) |
+| conversions, cycles in vdf_cvt | 3 | 3 | `make test` (top_cvt_latency) |
+| conversions, dispatch to report | 9, 10 (interface manual) | 9, 10, and 10 for every to-integer conversion | `make test` (top_cvt_latency) |
 | decimal64 adds with one load per cycle | 1 per cycle | 1.000 | `make test` (top_throughput) |
+| decimal64 FMA with one load per cycle, real multiplier | 1 per cycle | 1.000 (data after 13 cycles) | `make test` (top_mul_throughput) |
+| F F F F A pattern and random add and FMA mix, real pipes | 1 per cycle | 1.000 and 1.000 | `make test` (top_mul_throughput) |
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles), 0.887 (data at 15 cycles) | `make test` (ctrl_tput_fma, ctrl_tput_fma_load15) |
-| F F F F A pattern and random add and FMA mix, modelled pipes | 1 per cycle | 1.000 and 1.000 | `make test` (ctrl_tput_ffffa, ctrl_tput_mix) |
-| decimal64 FMA, real multiplier | 1 per cycle | not run, vdf_mul is not built | |
-| reference model against Python's decimal module | no mismatch | 64,869 cases, 0 failed | `make formal` | SymbiYosys proof of commit order and commit-only state changes on vdf_retire with a 4-entry buffer |
-| `make model-check` |
+| elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
+| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
+| reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
-| mutants (deliberate test bugs), 15 in control logic and 15 in the datapath | every mutant caught or proved equivalent, at most two waived | 27 caught by their tests, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| mutants (deliberate test bugs), 52 rows over every unit, half in control logic | every mutant caught or proved equivalent, at most two waived | 50 caught by their tests, 1 proved equivalent with eqy, 1 waived | `make mutants` |
 
-The whole of `vdf_top` was synthesized once with `make synth` (OpenROAD flow scripts, Yosys with slang, ASAP7 RVT) and timed with OpenSTA at the slow corner against the 2,604 ps clock, with input and output delays of 30% of the period. The netlist has no placement and no wires, so these slacks are optimistic. Setup is met everywhere (worst negative slack 0) and hold is met at the slow corner. The fast corner was not timed.
-
-| Instance | Cells | Area (um^2) | Worst setup slack (ps) | Endpoint |
-|---|---|---|---|---|
-| u_issue | 10974 | 1439 | 851 | u_issue/u_reserve/elem_busy_r$_SDFFE_PN0P_ |
-| u_unpack | 71027 | 8378 | 427 | u_unpack/u_shared_convert/units_first_r[35]$_DFFE_PP_ |
-| u_add | 15962 | 2146 | 1331 | u_add/s3_exp_r[10]$_DFF_P_ |
-| u_hold | 4361 | 691 | 1456 | u_hold/slot_valid_r[3]$_SDFF_PN0_ |
-| u_round | 18402 | 2225 | 373 | u_round/o_res[67]$_DFFE_PP_ |
-| u_retire | 78081 | 9220 | 699 | u_retire/o_cb_room$_SDFF_PN1_ |
-| u_lsq | 31603 | 3770 | 894 | u_lsq/head_r[2]$_SDFF_PN0_ |
-| total | 230410 | 27870 | 373 | |
-
-The first run of `make synth` found a violation of -23 ps from the commit tags through the commit match into the store output register of vdf_lsq. The commit match now starts from flopped head entries and the store output register is loaded only from stores committed in an earlier cycle, and the table above is from the run after that change. The register file alone is 51,383 cells, about a fifth of the block. Operand select, the tightest single-cycle path of the plan (head registers, CB and LSQ match, youngest-producer choice and bypass), ends at the issue operand registers with 1,131 ps of slack.
+`make synth` of the whole `vdf_top` with the five pipes was run in this landing but had not finished when these figures were written, so this README gives no cells, area or slack. `syn/config.mk` raises the flow's memory limit because Yosys infers the constant tables of vdf_elem as read-only memories, which it maps to logic.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
-- vdf_mul, vdf_div, vdf_elem and vdf_cvt are not built. Multiply, FMA, divide, square root, remainder, exp, ln, log10, 10^x and every conversion complete as illegal operations (cause 7), because their pipes do not exist yet. The FMA, divider and elementary latency and throughput targets, the elementary accuracy target and the corner cases that need these pipes are not measured.
-- `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` measures 1.000.
-- vdf_round does not build packed-decimal or to-integer results yet, which come with vdf_cvt.
-- The control record carries no source format. A conversion from decimal64 to decimal128 would decode its source as decimal128, and issue books the decimal128 round latency for a conversion from decimal128 to decimal64 while vdf_round takes the decimal64 one. Both must be settled with vdf_cvt.
+- Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
+- vdf_elem keeps W and the logarithm accumulator in carry-save form but keeps E, the antilogarithm product, in plain BCD with one 45-digit carry chain per cycle, against the architecture's redundant E. A redundant E needs a resolve cycle that would put decimal64 exp at exactly 48 cycles. Whether the 45-digit chain fits the stage is not yet measured.
+- Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
+- Decimal64 exp takes 47 of its 48 cycles, so one refused borrow request during its range reduction would exceed the figure.
+- `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves.
 - The coverage target is not built. The formal target proves only two properties of vdf_retire with a 4-entry buffer (commits take the oldest entries in order, and the register file and status register change only at commit), by k-induction at depth 10. The bound on cycles from allocation to completion did not converge (abc pdr stopped at frame 15, bounded model checking clean to depth 12 of the 17 needed), vdf_issue has no proof, and the concurrent SVA copies of the formal properties have not been run in Verilator.
-- `make pnr` and the gate-level check from X are not built. Timing comes from synthesis only, with no placement or wires.
+- The synthesis figures of the whole `vdf_top` with the five pipes are not measured, because `make synth` ran past the time of this landing. The stage timing of vdf_mul, vdf_div, vdf_elem and vdf_cvt against the 2,604 ps clock is therefore unconfirmed, including the 45-digit E chain of vdf_elem and the partial-product selection with 8 carry-save levels in one stage of vdf_mul.
+- `make pnr` and the gate-level check from X are not built.
+- `make test` runs longer than the ten minutes the requirements aim at, about 13 minutes on 8 cores, because the top-level tests run one after another.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
+- The top-level tests of the divider, conversions and elementary functions read the pipe observation points by hierarchical name from a class in a package, which Verilator accepts and the language reference does not.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal.
-- Remainders whose integer quotient has more than p digits will miss the divider figure by one cycle per extra digit, a limit of a radix-10 recurrence. The worst case is not measured until vdf_div exists.
 - slang, eqy and sby have no Debian package, so `.ci/run` stops on a machine without them.
