@@ -66,6 +66,20 @@ interface vdf_tb_if
   tag_t                mul_in_tag;
   logic                mul_out_valid;
   tag_t                mul_out_tag;
+  logic                div_in_valid;
+  tag_t                div_in_tag;
+  logic                div_out_valid;
+  tag_t                div_out_tag;
+  logic                div_req;
+  logic                elem_in_valid;
+  tag_t                elem_in_tag;
+  logic                elem_out_valid;
+  tag_t                elem_out_tag;
+  logic                elem_req;
+  logic                cvt_in_valid;
+  tag_t                cvt_in_tag;
+  logic                cvt_out_valid;
+  tag_t                cvt_out_tag;
   int                  invariant_failures;
 
 endinterface

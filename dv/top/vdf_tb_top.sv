@@ -66,6 +66,20 @@ module vdf_tb_top;
   assign tb_if.mul_in_tag = dut.u_mul.i_upk.ctl.tag;
   assign tb_if.mul_out_valid = dut.u_mul.o_valid;
   assign tb_if.mul_out_tag = dut.u_mul.o_rnd.tag;
+  assign tb_if.div_in_valid = dut.u_div.i_valid;
+  assign tb_if.div_in_tag = dut.u_div.i_upk.ctl.tag;
+  assign tb_if.div_out_valid = dut.u_div.o_valid;
+  assign tb_if.div_out_tag = dut.u_div.o_rnd.tag;
+  assign tb_if.div_req = dut.u_div.o_req;
+  assign tb_if.elem_in_valid = dut.u_elem.i_valid;
+  assign tb_if.elem_in_tag = dut.u_elem.i_upk.ctl.tag;
+  assign tb_if.elem_out_valid = dut.u_elem.o_valid;
+  assign tb_if.elem_out_tag = dut.u_elem.o_rnd.tag;
+  assign tb_if.elem_req = dut.u_elem.o_req;
+  assign tb_if.cvt_in_valid = dut.u_cvt.i_valid;
+  assign tb_if.cvt_in_tag = dut.u_cvt.i_upk.ctl.tag;
+  assign tb_if.cvt_out_valid = dut.u_cvt.o_valid;
+  assign tb_if.cvt_out_tag = dut.u_cvt.o_rnd.tag;
   assign tb_if.invariant_failures = int'(dut.u_invariants.failures);
 
   initial begin

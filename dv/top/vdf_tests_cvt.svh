@@ -73,12 +73,11 @@
 
   function void sample_cvt(longint at);
     if (!vif.rst_n) return;
-    if ($root.vdf_tb_top.dut.u_cvt.i_valid) begin
-      cvt_entry_cycle[$root.vdf_tb_top.dut.u_cvt.i_upk.ctl.tag] = at;
+    if (vif.cvt_in_valid) begin
+      cvt_entry_cycle[vif.cvt_in_tag] = at;
       cvt_entries++;
     end
-    if ($root.vdf_tb_top.dut.u_cvt.o_valid)
-      cvt_exit_cycle[$root.vdf_tb_top.dut.u_cvt.o_rnd.tag] = at;
+    if (vif.cvt_out_valid) cvt_exit_cycle[vif.cvt_out_tag] = at;
     if (vif.st_valid && vif.st_ready) begin
       cvt_store_data[vif.st_tag]  = vif.st_data;
       cvt_store_cycle[vif.st_tag] = at;

@@ -71,21 +71,21 @@
       div_req_before = 1'b0;
       return;
     end
-    if ($root.vdf_tb_top.dut.u_div.i_valid) begin
-      div_inside_tag = $root.vdf_tb_top.dut.u_div.i_upk.ctl.tag;
+    if (vif.div_in_valid) begin
+      div_inside_tag = vif.div_in_tag;
       div_entry_cycle[div_inside_tag] = at;
       div_entries++;
       log_div(at, DIV_ENTRY, div_inside_tag);
     end
-    req = $root.vdf_tb_top.dut.u_div.o_req;
+    req = vif.div_req;
     if (req) begin
       log_div(at, DIV_REQ, div_inside_tag);
       if (!div_req_before) div_rise_cycle[div_inside_tag] = at;
     end
     div_req_before = req;
-    if ($root.vdf_tb_top.dut.u_div.o_valid) begin
-      div_exit_cycle[$root.vdf_tb_top.dut.u_div.o_rnd.tag] = at;
-      log_div(at, DIV_EXIT, $root.vdf_tb_top.dut.u_div.o_rnd.tag);
+    if (vif.div_out_valid) begin
+      div_exit_cycle[vif.div_out_tag] = at;
+      log_div(at, DIV_EXIT, vif.div_out_tag);
     end
   endfunction
 

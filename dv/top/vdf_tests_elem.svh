@@ -177,17 +177,14 @@
     core.elem_done_data.delete();
   endfunction
 
-  // vdf_tb_if carries no probe of the late pipes, so they are read by hierarchical name
   task elem_step();
     bit elem_req;
     bit div_req;
     core.step();
-    if (vdf_tb_top.dut.u_elem.i_valid)
-      elem_in_cycle[vdf_tb_top.dut.u_elem.i_upk.ctl.tag] = core.cycle - 1;
-    if (vdf_tb_top.dut.u_elem.o_valid)
-      elem_out_cycle[vdf_tb_top.dut.u_elem.o_rnd.tag] = core.cycle - 1;
-    elem_req = vdf_tb_top.dut.u_elem.o_req;
-    div_req  = vdf_tb_top.dut.u_div.o_req;
+    if (vif.elem_in_valid) elem_in_cycle[vif.elem_in_tag] = core.cycle - 1;
+    if (vif.elem_out_valid) elem_out_cycle[vif.elem_out_tag] = core.cycle - 1;
+    elem_req = vif.elem_req;
+    div_req  = vif.div_req;
     if (elem_req && !elem_req_last) elem_req_cycle = core.cycle - 1;
     if (div_req && !div_req_last) div_req_cycle = core.cycle - 1;
     elem_req_last = elem_req;
