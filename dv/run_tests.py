@@ -1,12 +1,20 @@
 #!/usr/bin/env python3
 import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
+TIMEOUT = 1800
+
+running = set()
+running_lock = threading.Lock()
+stopping = threading.Event()
 
 
 def read_list(path):
@@ -20,48 +28,126 @@ def read_list(path):
     return entries
 
 
+def read_times(path):
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 2:
+                    times[fields[0]] = float(fields[1])
+    return times
+
+
+def job_count():
+    value = os.environ.get("VDF_TEST_JOBS", "")
+    if value:
+        if not value.isdigit() or int(value) < 1:
+            sys.exit(f"VDF_TEST_JOBS must be a positive integer, not {value!r}")
+        return int(value)
+    return len(os.sched_getaffinity(0)) or os.cpu_count() or 1
+
+
+# every command runs in its own session, so a time-out or an interrupt can kill the whole group
+def run(command, log, env):
+    start = time.time()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdin=subprocess.DEVNULL,
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        with running_lock:
+            running.add(process)
+            if stopping.is_set():
+                os.killpg(process.pid, signal.SIGKILL)
+        try:
+            code = process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            handle.write("\ntime-out\n")
+            code = -1
+        with running_lock:
+            running.discard(process)
+    with open(log) as handle:
+        return handle.read(), code, time.time() - start
+
+
+def stop_all():
+    with running_lock:
+        stopping.set()
+        for process in running:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
 def main():
     build = os.environ.get("BUILD", os.path.join(ROOT, "build"))
     log_dir = os.path.join(build, "logs")
     os.makedirs(log_dir, exist_ok=True)
+    env = dict(os.environ, BUILD=build)
     tests = read_list(os.path.join(ROOT, "dv", "tests.txt"))
     known = {entry[0]: entry[1] for entry in read_list(os.path.join(ROOT, "dv", "known_failures.txt"))}
+
+    # selection
     only = sys.argv[1:]
+    unknown = [name for name in only if name not in {test[0] for test in tests}]
+    if unknown:
+        print(f"test: no such test {' '.join(unknown)}")
+        return 1
+    tests = [test for test in tests if not only or test[0] in only]
+
+    # builds, one at a time
+    for target in dict.fromkeys(test[1] for test in tests):
+        log = os.path.join(log_dir, f"build_{target}.log")
+        output, code, _ = run(f"make -s {target}", log, env)
+        if code != 0:
+            print(output.rstrip()[-3000:])
+            print(f"test: build of {target} failed, see {os.path.relpath(log, ROOT)}")
+            return 1
+
+    # simulations, longest recorded first
+    times_path = os.path.join(log_dir, "times.txt")
+    times = read_times(times_path)
+    order = sorted(tests, key=lambda test: -times.get(test[0], float("inf")))
+    pool = ThreadPoolExecutor(max_workers=job_count())
+    futures = {name: pool.submit(run, command, os.path.join(log_dir, name + ".log"), env)
+               for name, _, command in order}
+
     passed, failed, known_failed, fixed = [], [], [], []
-    for name, target, command in tests:
-        if only and name not in only:
-            continue
-        start = time.time()
-        log = os.path.join(log_dir, name + ".log")
-        env = dict(os.environ, BUILD=build)
-        try:
-            run = subprocess.run(f"make -s {target} && {command}", shell=True, cwd=ROOT, env=env, timeout=1800,
-                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-            output, code = run.stdout, run.returncode
-        except subprocess.TimeoutExpired as error:
-            output, code = (error.stdout or "") + "\ntime-out\n", -1
-        with open(log, "w") as handle:
-            handle.write(output)
-        counts = RESULT.findall(output)
-        checks = sum(int(p) for _, p, _ in counts)
-        errors = sum(int(f) for _, _, f in counts)
-        ok = code == 0 and counts and errors == 0 and checks > 0
-        verdict = "pass" if ok else "FAIL"
-        if not ok and name in known:
-            verdict = "known"
-            known_failed.append(name)
-        elif ok and name in known:
-            fixed.append(name)
-            passed.append(name)
-        elif ok:
-            passed.append(name)
-        else:
-            failed.append(name)
-        print(f"{name:28s} {verdict:6s} {checks:8d} checks {errors:6d} errors "
-              f"{time.time() - start:7.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
-        for line in output.splitlines():
-            if line.startswith("measure:") or re.match(r"^\w+: [\d.]+ operations per cycle", line):
-                print(f"    {name}: {line}")
+    try:
+        for name, _, _ in tests:
+            output, code, seconds = futures[name].result()
+            times[name] = seconds
+            log = os.path.join(log_dir, name + ".log")
+            counts = RESULT.findall(output)
+            checks = sum(int(p) for _, p, _ in counts)
+            errors = sum(int(f) for _, _, f in counts)
+            ok = code == 0 and counts and errors == 0 and checks > 0
+            verdict = "pass" if ok else "FAIL"
+            if not ok and name in known:
+                verdict = "known"
+                known_failed.append(name)
+            elif ok and name in known:
+                fixed.append(name)
+                passed.append(name)
+            elif ok:
+                passed.append(name)
+            else:
+                failed.append(name)
+            print(f"{name:28s} {verdict:6s} {checks:8d} checks {errors:6d} errors "
+                  f"{seconds:7.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
+            for line in output.splitlines():
+                if line.startswith("measure:") or re.match(r"^\w+: [\d.]+ operations per cycle", line):
+                    print(f"    {name}: {line}")
+    except KeyboardInterrupt:
+        pool.shutdown(wait=False, cancel_futures=True)
+        raise
+    pool.shutdown()
+
+    with open(times_path, "w") as handle:
+        for name, seconds in sorted(times.items()):
+            handle.write(f"{name} {seconds:.1f}\n")
     for name in known_failed:
         print(f"known issue: {name} fails ({known[name]})")
     for name in fixed:
@@ -71,4 +157,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except KeyboardInterrupt:
+        stop_all()
+        sys.exit("test: interrupted")
