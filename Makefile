@@ -22,7 +22,7 @@ SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220
   OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
   $(ASAP7_LIB)/asap7sc7p5t_$(group))
 
-.PHONY: all lint elab test formal synth model-check mutants clean
+.PHONY: all lint elab test formal formal-sim synth model-check mutants clean
 
 all: lint elab test
 
@@ -40,9 +40,23 @@ $(BUILD):
 test: $(BUILD)
 	python3 dv/run_tests.py
 
-# the retirement bound task does not converge yet, so only the proved task runs
 formal: | $(BUILD)
 	sby -f dv/formal/vdf_retire.sby -d $(BUILD)/formal/retire_order order
+	sby -f dv/formal/vdf_retire.sby -d $(BUILD)/formal/retire_bound bound
+	sby -f dv/formal/vdf_issue.sby -d $(BUILD)/formal/issue_order order
+	sby -f dv/formal/vdf_issue.sby -d $(BUILD)/formal/issue_head head
+	sby -f dv/formal/vdf_issue.sby -d $(BUILD)/formal/issue_bound bound
+
+# the proved properties again, as concurrent assertions under random legal stimulus
+FORMAL_SIM := $(VERILATOR) --binary --assert --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
+formal-sim: | $(BUILD)
+	$(FORMAL_SIM) --top-module vdf_retire_formal_tb -Mdir $(BUILD)/formal/sim_retire -o tb \
+	  rtl/vdf_pkg.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv dv/formal/vdf_retire_formal_tb.sv
+	$(BUILD)/formal/sim_retire/tb
+	$(FORMAL_SIM) --top-module vdf_issue_formal_tb -Mdir $(BUILD)/formal/sim_issue -o tb \
+	  rtl/vdf_pkg.sv rtl/vdf_operand_select.sv rtl/vdf_reserve.sv rtl/vdf_issue.sv dv/formal/vdf_issue_formal.sv \
+	  dv/formal/vdf_issue_formal_tb.sv
+	$(BUILD)/formal/sim_issue/tb
 
 model-check: $(BUILD)
 	python3 dv/model/check_model.py --build $(BUILD)/model

@@ -138,6 +138,16 @@ module vdf_retire_formal
   logic  [CB_ENTRIES-1:0] entry_legal;
   logic                   pointer_legal;
 
+  // worst-case cycles left to the commit of each entry, by rank
+  logic  [CB_ENTRIES-1:0] rank_valid;
+  logic  [CB_ENTRIES-1:0] rank_done;
+  logic  [     AGE_W-1:0] rank_age        [CB_ENTRIES];
+  logic  [     AGE_W-1:0] rank_ready      [CB_ENTRIES];
+  logic  [     AGE_W-1:0] remaining       [CB_ENTRIES];
+  logic                   age_legal;
+  logic                   wait_legal;
+  logic                   deadline_legal;
+
   // position of a tag in the core's window of fewer than 64 tags in flight
   function automatic tag_t offset(tag_t tag);
     return tag - i_tag_base;
@@ -206,6 +216,50 @@ module vdf_retire_formal
   end
 
   assign alloc_slot_free = !shadow_valid_r[alloc_idx];
+
+  // The entry of rank r commits at the latest when it has its result and the entry ahead of it
+  // has left, plus the commit window. Bounding age plus this remainder makes the bound inductive.
+  always_comb begin
+    for (int r = 0; r < CB_ENTRIES; r++) begin
+      rank_valid[r] = 1'b0;
+      rank_done[r]  = 1'b0;
+      rank_age[r]   = '0;
+      for (int i = 0; i < CB_ENTRIES; i++) begin
+        if (shadow_valid_r[i] && rank[i] == COUNT_W'(r)) begin
+          rank_valid[r] = 1'b1;
+          rank_done[r]  = shadow_done_r[i];
+          rank_age[r]   = age_r[i];
+        end
+      end
+      rank_ready[r] = rank_done[r] ? '0 : AGE_W'(RES_WINDOW) - rank_age[r];
+    end
+
+    remaining[0] = rank_done[0] ? AGE_W'(CMT_WINDOW - 1) - AGE_W'(head_wait_r) :
+                                  rank_ready[0] + AGE_W'(CMT_WINDOW - 1);
+    for (int r = 1; r < CB_ENTRIES; r++) begin
+      if (remaining[r-1] + 1'b1 > rank_ready[r]) begin
+        remaining[r] = remaining[r-1] + AGE_W'(CMT_WINDOW);
+      end else begin
+        remaining[r] = rank_ready[r] + AGE_W'(CMT_WINDOW - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    age_legal = 1'b1;
+    deadline_legal = 1'b1;
+    for (int r = 0; r < CB_ENTRIES; r++) begin
+      if (rank_valid[r] && (rank_age[r] > AGE_W'(RETIRE_BOUND) ||
+                            rank_age[r] + remaining[r] > AGE_W'(RETIRE_BOUND))) begin
+        deadline_legal = 1'b0;
+      end
+      if (r > 0 && rank_valid[r] && !(rank_valid[r-1] && rank_age[r-1] > rank_age[r])) begin
+        age_legal = 1'b0;
+      end
+    end
+  end
+
+  assign wait_legal = head_ready ? head_wait_r < WAIT_W'(CMT_WINDOW) : head_wait_r == '0;
 
   // environment rules
   assign window_legal = &tag_window;
@@ -344,6 +398,10 @@ module vdf_retire_formal
       f_entry : assert (&entry_legal);
       f_pointer : assert (pointer_legal);
 `ifdef RETIRE_BOUND_CHECK
+      f_occupancy : assert (occupancy_legal);
+      f_age_order : assert (age_legal);
+      f_head_wait : assert (wait_legal);
+      f_deadline : assert (deadline_legal);
       f_retire_bound : assert (retire_legal);
 `else
       f_occupancy : assert (occupancy_legal);
@@ -410,7 +468,13 @@ module vdf_retire_formal
   a_trap_report :
   assert property (run_r |-> trap_legal);
 
-  // retirement bound
+  // retirement bound and its strengthening
+  a_age_order :
+  assert property (age_legal);
+  a_head_wait :
+  assert property (wait_legal);
+  a_deadline :
+  assert property (deadline_legal);
   a_retire_bound :
   assert property (|dut.valid_r |-> retire_legal);
   c_retire_bound :
