@@ -22,7 +22,7 @@ SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220
   OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
   $(ASAP7_LIB)/asap7sc7p5t_$(group))
 
-.PHONY: all lint elab test formal formal-sim synth model-check mutants clean
+.PHONY: all lint elab test coverage formal formal-sim synth model-check mutants clean
 
 all: lint elab test
 
@@ -39,6 +39,9 @@ $(BUILD):
 
 test: $(BUILD)
 	python3 dv/run_tests.py
+
+coverage: | $(BUILD)
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage
 
 formal: | $(BUILD)
 	sby -f dv/formal/vdf_retire.sby -d $(BUILD)/formal/retire_order order

@@ -30,12 +30,6 @@ module vdf_elem_iter
   localparam int FIRST_DIGITS = 3;
   localparam int SELECT_DIGITS = 4;
 
-  function automatic elem_r_w_t nines_w(elem_r_w_t value);
-    elem_r_w_t result;
-    for (int i = 0; i < WD; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
-    return result;
-  endfunction
-
   function automatic elem_r_e_t nines_e(elem_r_e_t value);
     elem_r_e_t result;
     for (int i = 0; i < ED; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
