@@ -67,14 +67,30 @@ model-check: $(BUILD)
 mutants: $(BUILD)
 	python3 dv/mutants/run_mutants.py
 
-synth: $(BUILD)
-	mkdir -p $(BUILD)/synth
-	cd $(BUILD)/synth && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  VDF_ROOT=$(ROOT) WORK_HOME=$(BUILD)/synth NUM_CORES=$(NPROC) synth
-	VDF_LIBS="$(SLOW_LIBS)" VDF_SDC=syn/constraint.sdc \
-	  VDF_NETLIST=$(BUILD)/synth/results/asap7/vdf_top/base/1_2_yosys.v \
-	  sta -no_init -exit syn/report_timing.tcl > $(BUILD)/synth/timing.rpt
-	python3 syn/summary.py $(BUILD)/synth
+# every unit is synthesized alone, and vdf_top with the units as black boxes, so the runs go in parallel;
+# the whole block is then timed on the joined netlists
+SYNTH_UNITS := vdf_issue vdf_unpack vdf_add vdf_hold vdf_mul vdf_div vdf_elem vdf_cvt vdf_round vdf_retire vdf_lsq
+SYNTH_NETLIST = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+STA = VDF_LIBS="$(SLOW_LIBS)" VDF_SDC=syn/constraint.sdc sta -no_init -exit syn/report_timing.tcl
+
+synth: | $(BUILD)
+	rm -rf $(BUILD)/synth
+	$(MAKE) -j$(NPROC) $(addprefix synth-,$(SYNTH_UNITS) vdf_top)
+	VDF_DESIGN=vdf_top VDF_NETLIST="$(foreach design,vdf_top $(SYNTH_UNITS),$(call SYNTH_NETLIST,$(design)))" \
+	  $(STA) > $(BUILD)/synth/timing.rpt
+	python3 syn/summary.py $(BUILD)/synth $(SYNTH_UNITS)
+
+# the flow runs outside the jobserver, so each design holds exactly one job slot; the parameter lists
+# of the black-box instances in vdf_top are dropped because the timer cannot read them, and every unit
+# is built with its default parameters anyway
+synth-vdf_top: VDF_BLACKBOXES = $(SYNTH_UNITS)
+synth-%: | $(BUILD)
+	mkdir -p $(BUILD)/synth/$*
+	cd $(BUILD)/synth/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_BLACKBOXES="$(VDF_BLACKBOXES)" \
+	  WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
+	$(if $(VDF_BLACKBOXES),perl -0pi -e 's/(\n\s*vdf_\w+) #\((?:[^()]|\([^()]*\))*\)/$$1/g' $(call SYNTH_NETLIST,$*), \
+	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
 
 top-tb: $(BUILD)/top/vdf_tb
 $(BUILD)/top/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) dv/top/vdf_tb_dpi.cpp $(MODEL_C) | $(BUILD)

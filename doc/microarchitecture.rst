@@ -462,7 +462,7 @@ The state that carries an operation through these steps is listed below.
 Timing
 ~~~~~~
 
-The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit, the multiple steering and the signed-digit adder, and back into the residual register. The multiple bank starts from the registered base in parallel with the selection. Synthesized with Yosys and ABC on the slow RVT libraries of ASAP7, before placement and with an ideal clock, this path takes 1,961 ps of the 2,604 ps cycle. The slowest path of the whole unit, 2,268 ps, is the square-root update of the selection constants, which follows the digit selection through the new Q, the truncated 2S and the nine constant products.
+The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit, the multiple steering and the signed-digit adder, and back into the residual register. The multiple bank starts from the registered base in parallel with the selection. In ``make synth`` (slow RVT libraries of ASAP7, before placement, ideal clock) this path is the slowest of the unit. It arrives at 2,465 ps and leaves 120 ps of slack against the 2,604 ps cycle.
 
 Rounding record
 ~~~~~~~~~~~~~~~
@@ -571,7 +571,7 @@ Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in five carry-sa
 The digit is chosen in one of two ways.
 
 * A select cycle rounds the five-digit estimate of W[j] itself. It is used for j = 2, 3 and 4, where j = 2 uses the thresholds of -round(W / (1 + W/100)), and for the first digit of a run.
-* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The multiple of W and the estimate then run in parallel, which keeps the path within one cycle.
+* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The multiple of W and the estimate then run in parallel to shorten the path, which ``make synth`` still measures at 168 ps over the cycle.
 
 The run has 24 digits in decimal64 and 42 in decimal128. B is resolved, its sign taken, and its magnitude is the result.
 

@@ -1,13 +1,16 @@
 export PLATFORM = asap7
-export DESIGN_NAME = vdf_top
-export DESIGN_NICKNAME = vdf_top
+VDF_DESIGN ?= vdf_top
+export DESIGN_NAME = $(VDF_DESIGN)
+export DESIGN_NICKNAME = $(VDF_DESIGN)
+export SYNTH_BLACKBOXES = $(VDF_BLACKBOXES)
 
 export VERILOG_FILES = $(addprefix $(VDF_ROOT)/,$(shell cat $(VDF_ROOT)/rtl/vdf_top.f))
 export SDC_FILE = $(VDF_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+# vdf_top alone is flat glue around its units, which keep_hierarchy cannot cost as black boxes
+export SYNTH_HIERARCHICAL = $(if $(strip $(VDF_BLACKBOXES)),0,1)
 export ADDER_MAP_FILE :=
 
 export CORNER = WC

@@ -1,5 +1,3 @@
-current_design vdf_top
-
 set clk_period 2604
 set input_max [expr {$clk_period * 0.30}]
 set input_min [expr {$clk_period * 0.05}]

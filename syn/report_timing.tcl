@@ -1,13 +1,16 @@
 foreach lib $::env(VDF_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(VDF_NETLIST)
-link_design vdf_top
+foreach netlist $::env(VDF_NETLIST) {
+  read_verilog $netlist
+}
+link_design $::env(VDF_DESIGN)
 read_sdc $::env(VDF_SDC)
 
 report_checks -path_delay max -digits 0
 report_checks -path_delay min -digits 0
-report_wns -digits 0
+report_worst_slack -max -digits 0
+report_worst_slack -min -digits 0
 report_tns -digits 0
 
 # worst path per endpoint, for the per-unit summary

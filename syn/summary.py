@@ -2,50 +2,68 @@
 import re
 import sys
 
-UNITS = ["u_issue", "u_unpack", "u_add", "u_hold", "u_mul", "u_div", "u_elem", "u_cvt", "u_round", "u_retire",
-         "u_lsq"]
+ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+-?\d+\s+-?\d+\s+(-?\d+) \((?:MET|VIOLATED)\)")
+WORST = re.compile(r"^worst slack (max|min) (-?\d+)")
+CELLS = re.compile(r"^\s+(\d+)\s+\S+ cells$")
 
 
-def unit_of(name):
-    for unit in UNITS:
-        if name.startswith(unit + "/") or name.startswith(unit + "."):
-            return unit
-    return "vdf_top"
+def read(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        sys.exit(f"synth summary: missing {path}")
 
 
-def main(folder):
-    worst = {}
-    with open(f"{folder}/timing.rpt") as handle:
-        for line in handle:
-            match = re.match(r"^(\S+)/D \(\S+\)\s+(-?\d+)\s+(-?\d+)\s+(-?\d+)", line)
-            if match:
-                unit = unit_of(match.group(1))
-                slack = int(match.group(4))
-                if unit not in worst or slack < worst[unit][0]:
-                    worst[unit] = (slack, match.group(1))
-    cells = {unit: 0 for unit in UNITS}
-    area = {unit: 0.0 for unit in UNITS}
-    current = None
-    with open(f"{folder}/reports/asap7/vdf_top/base/synth_stat.txt") as handle:
-        for line in handle:
-            match = re.match(r"^=== (\S+) ===", line)
-            if match:
-                current = match.group(1)
-                continue
-            match = re.match(r"^\s+(\d+)\s+(\S+) cells$", line)
-            if match and current and "$vdf_top." in current:
-                unit = current.split("$vdf_top.")[1].split(".")[0]
-                cells[unit] += int(match.group(1))
-                area[unit] += float(match.group(2))
-                current = None
-    print("| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Endpoint |")
-    print("|---|---|---|---|---|")
-    for unit in UNITS:
-        slack, endpoint = worst.get(unit, ("", ""))
-        print(f"| {unit} | {cells[unit]} | {area[unit]:.0f} | {slack} | {endpoint} |")
-    print(f"| total | {sum(cells.values())} | {sum(area.values()):.0f} | "
-          f"{min(value[0] for value in worst.values())} | |")
+def stat(folder, design):
+    text = read(f"{folder}/{design}/reports/asap7/{design}/base/synth_stat.txt")
+    hierarchy = text.split("=== design hierarchy ===")
+    cells = [int(line.group(1)) for line in map(CELLS.match, hierarchy[-1].splitlines()) if line]
+    name = re.escape(design)
+    area = (re.search(r"Chip area for top module '\\" + name + r"': ([\d.]+)", text)
+            or re.search(r"Chip area for module '\\" + name + r"': ([\d.]+)", text))
+    if not cells or not area:
+        sys.exit(f"synth summary: no cell count or area for {design}")
+    return cells[0], float(area.group(1))
+
+
+def timing(path):
+    text = read(path)
+    worst = dict(m.groups() for m in map(WORST.match, text.splitlines()) if m)
+    if "max" not in worst or "min" not in worst:
+        sys.exit(f"synth summary: no worst slack in {path}")
+    endpoints = [m.groups() for m in map(ENDPOINT.match, text.splitlines()) if m]
+    if not endpoints:
+        sys.exit(f"synth summary: no endpoint table in {path}")
+    return int(worst["max"]), int(worst["min"]), endpoints
+
+
+def main(folder, units):
+    top_setup, top_hold, top_endpoints = timing(f"{folder}/timing.rpt")
+    in_top = {}
+    for name, slack in top_endpoints:
+        unit = name.split("/")[0] if "/" in name else "vdf_top"
+        if unit not in in_top or int(slack) < in_top[unit][0]:
+            in_top[unit] = (int(slack), name)
+    print("| Design | Cells | Area (um^2) | Setup slack alone (ps) | Hold slack alone (ps) "
+          "| Setup slack in vdf_top (ps) | Worst endpoint in vdf_top |")
+    print("|---|---|---|---|---|---|---|")
+    total_cells, total_area = 0, 0.0
+    for design in units + ["vdf_top"]:
+        cells, area = stat(folder, design)
+        setup, hold = ("", "") if design == "vdf_top" else timing(f"{folder}/{design}/timing.rpt")[:2]
+        instance = "u_" + design[len("vdf_"):] if design != "vdf_top" else "vdf_top"
+        slack, endpoint = in_top.get(instance, ("", ""))
+        label = design if design != "vdf_top" else "vdf_top (glue, units as black boxes)"
+        print(f"| {label} | {cells} | {area:.0f} | {setup} | {hold} | {slack} | {endpoint} |")
+        total_cells += cells
+        total_area += area
+    print(f"| whole block | {total_cells} | {total_area:.0f} | | | {top_setup} (hold {top_hold}) | |")
+    if top_setup < 0 or top_hold < 0:
+        print("synth: negative slack in vdf_top")
+        return 1
+    return 0
 
 
 if __name__ == "__main__":
-    main(sys.argv[1])
+    sys.exit(main(sys.argv[1], sys.argv[2:]))
