@@ -329,14 +329,26 @@ module vdf_lsq
     end
   end
 
-  // entry payload, not reset
+  // The entry kind, tag and register are reset although busy_r masks them, because the
+  // synthesized flush count and head search otherwise carry an X from them out of reset.
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!i_rst_n) begin
+      store_r <= '0;
+      wide_r  <= '0;
+      for (int i = 0; i < LSQ_DEPTH; i++) begin
+        register_r[i] <= '0;
+        tag_r[i] <= '0;
+      end
+    end else if (accept) begin
       store_r[tail_r] <= i_mem_store;
       wide_r[tail_r] <= i_mem_wide;
       register_r[tail_r] <= i_mem_reg;
       tag_r[tail_r] <= i_mem_tag;
     end
+  end
+
+  // entry data, not reset
+  always_ff @(posedge i_clk) begin
     for (int i = 0; i < LSQ_DEPTH; i++) begin
       data_r[i] <= data_nxt[i];
     end
