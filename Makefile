@@ -22,7 +22,7 @@ SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220
   OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
   $(ASAP7_LIB)/asap7sc7p5t_$(group))
 
-.PHONY: all lint elab test coverage formal formal-sim synth model-check mutants clean
+.PHONY: all lint elab test coverage formal formal-sim synth gate model-check mutants clean
 
 all: lint elab test
 
@@ -91,6 +91,11 @@ synth-%: | $(BUILD)
 	  WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
 	$(if $(VDF_BLACKBOXES),perl -0pi -e 's/(\n\s*vdf_\w+) #\((?:[^()]|\([^()]*\))*\)/$$1/g' $(call SYNTH_NETLIST,$*), \
 	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
+
+# gate-level checks on the netlists of make synth; GATE_SYNTH may list further synthesis folders, searched in order
+GATE_SYNTH ?= $(BUILD)/synth
+gate: | $(BUILD)
+	python3 dv/gate/run_gate.py --build $(BUILD)/gate $(addprefix --synth ,$(GATE_SYNTH)) $(GATE_FLAGS)
 
 top-tb: $(BUILD)/top/vdf_tb
 $(BUILD)/top/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) dv/top/vdf_tb_dpi.cpp $(MODEL_C) | $(BUILD)

@@ -1,0 +1,58 @@
+// the ASAP7 sequential models are built on user-defined primitives, which Verilator does not read,
+// so the flops that synthesis can pick are modelled here and Icarus reads the library models instead
+
+module DFFHQx4_ASAP7_75t_R (Q, D, CLK);
+  output reg Q;
+  input D, CLK;
+
+  always @(posedge CLK) Q <= D;
+endmodule
+
+module DFFHQNx1_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+
+  always @(posedge CLK) QN <= ~D;
+endmodule
+
+module DFFHQNx2_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+
+  always @(posedge CLK) QN <= ~D;
+endmodule
+
+module DFFHQNx3_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+
+  always @(posedge CLK) QN <= ~D;
+endmodule
+
+module DFFLQx4_ASAP7_75t_R (Q, D, CLK);
+  output reg Q;
+  input D, CLK;
+
+  always @(negedge CLK) Q <= D;
+endmodule
+
+module DFFLQNx1_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+
+  always @(negedge CLK) QN <= ~D;
+endmodule
+
+module DFFLQNx2_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+
+  always @(negedge CLK) QN <= ~D;
+endmodule
+
+module DFFLQNx3_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+
+  always @(negedge CLK) QN <= ~D;
+endmodule
