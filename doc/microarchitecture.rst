@@ -571,7 +571,7 @@ Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in five carry-sa
 The digit is chosen in one of two ways.
 
 * A select cycle rounds the five-digit estimate of W[j] itself. It is used for j = 2, 3 and 4, where j = 2 uses the thresholds of -round(W / (1 + W/100)), and for the first digit of a run.
-* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The multiple of W and the estimate then run in parallel to shorten the path, which ``make synth`` still measures at 168 ps over the cycle.
+* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The multiple of W and the estimate then run in parallel to shorten the path, which ``make synth`` still measures at 173 ps over the cycle.
 
 The run has 24 digits in decimal64 and 42 in decimal128. B is resolved, its sign taken, and its magnitude is the result.
 

@@ -93,7 +93,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
-| RTL line and branch coverage over every test, after 13 listed exclusions | 90%, 90% | 99.8% (2,716 of 2,721), 99.8% (1,217 of 1,219); 97.2% and 98.0% before exclusions | `make coverage` |
+| RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,716 of 2,717), 99.8% (1,217 of 1,219) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
@@ -114,24 +114,24 @@ The run fails when a result is not faithful, when an exact or special result dif
 | vdf_hold | 4,381 | 695 | 808 | 103 | 1,507 |
 | vdf_mul | 125,733 | 15,911 | 305 | 74 | 565 |
 | vdf_div | 104,889 | 11,598 | 120 | 95 | 120 |
-| vdf_elem | 156,232 | 16,720 | -1,076 | 95 | -1,076 |
+| vdf_elem | 156,629 | 16,771 | -1,051 | 95 | -1,051 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 97 | 1,531 |
 | vdf_round | 20,190 | 2,413 | 245 | 101 | 298 |
 | vdf_retire | 83,666 | 9,648 | 116 | 102 | 410 |
-| vdf_lsq | 32,607 | 3,939 | 128 | 106 | 862 |
+| vdf_lsq | 32,579 | 3,875 | 112 | 108 | 882 |
 | vdf_top glue | 836 | 115 | | | 1,463 |
-| whole block | 629,508 | 73,496 | | | -1,076 setup, 74 hold |
+| whole block | 629,877 | 73,483 | | | -1,051 setup, 74 hold |
 
-Every one of the 568 failing endpoints of the whole block is in vdf_elem, listed in the known issues. The synthesis of vdf_elem took 87 minutes on this 8-core machine beside other jobs, and the other designs ran beside it. These figures come from the flow runs and timing scripts of `make synth`, but the target itself was corrected during that run (the flow's own recursive make had taken extra job slots and started some designs twice), so the last timing step and the summary were run by hand on the same netlists.
+Every one of the 567 failing endpoints of the whole block is in vdf_elem, listed in the known issues. `make synth` ran end to end in 47 minutes on this 8-core machine, most of it the synthesis of vdf_elem. The vdf_lsq row and the whole-block timing come from a rerun of its vdf_lsq and timing steps after the entry reset of vdf_lsq.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
-- vdf_elem misses the 2,604 ps clock by 1,076 ps in `make synth`, after two synthesis attempts, with these failing paths. The start of ln and log10 runs from the normalized coefficient through the normalization decode, the placement shift of the coefficient and the accumulator add in one cycle (-1,076 ps into the accumulator sum, -1,030 ps into its carries). The E update runs from the step index through the shifted multiples of E and the 45-digit carry chain (-291 ps). The digit recurrence misses in both of its cycles, from the selected digit to W (-168 ps) and from W to the next digit (-99 ps). Each needs an RTL change (a register after the normalization decode, an E kept in the architecture's redundant form, and a shorter digit selection) that has not been made. A redundant E needs a resolve cycle that would put decimal64 exp at exactly 48 cycles.
+- vdf_elem misses the 2,604 ps clock by 1,051 ps in `make synth`, after two synthesis attempts, with these failing paths. The start of ln and log10 runs from the normalized coefficient through the normalization decode, the placement shift of the coefficient and the accumulator add in one cycle (-1,051 ps into the accumulator sum, -994 ps into its carries). The E update runs from the step index through the shifted multiples of E and the 45-digit carry chain (-285 ps). The digit recurrence misses in both of its cycles, from the selected digit to W (-173 ps) and from W to the next digit (-101 ps). Each needs an RTL change (a register after the normalization decode, an E kept in the architecture's redundant form, and a shorter digit selection) that has not been made. A redundant E needs a resolve cycle that would put decimal64 exp at exactly 48 cycles.
 - vdf_unpack alone has -324 ps under the shared port budget, on the path from the BID source select through the first stage of the shared converter. In vdf_top the select comes from a register of vdf_issue and the path has +276 ps, but a unit-by-unit layout with the one SDC would need a tighter budget on that input or a register in front of the converter.
-- The whole block has 629,508 cells and 73,496 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
+- The whole block has 629,877 cells and 73,483 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
 - Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
 - Decimal64 exp takes 47 of its 48 cycles, so one refused borrow request during its range reduction would exceed the figure.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
