@@ -95,7 +95,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through reset and a short traffic phase, then `top_smoke` on the netlists in Verilator (`GATE_FLAGS="--only reset"` runs the first part alone; not in CI) |
 | `make model-check` |
-| RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,716 of 2,717), 99.8% (1,217 of 1,219) | `make coverage` |
+| RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
@@ -146,7 +146,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - `make pnr` is not built.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. It passed on a build with vdf_top, vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_retire and vdf_lsq as netlists of an earlier synthesis and the other units from RTL (`make gate` with `GATE_FLAGS="--only top --rtl ..."`).
 - In the gate-level check `o_mem_ready` is still X in the first cycle after a reset of one cycle, because the synthesized reset-to-one of its register does not resolve an X in that cycle. The check holds reset for two cycles, while the interface manual allows one.
-- `make test` runs longer than the ten minutes the requirements aim at. In a clean folder it took about 17 minutes on 8 cores beside other jobs, almost all of it the Verilator builds of the seven testbenches, which run one after another. The tests themselves run concurrently and take about 95 seconds. With `make coverage`, which builds the testbenches again, CI is longer than the half hour the requirements aim at.
+- `make test` runs longer than the ten minutes the requirements aim at. In a clean folder it took about 17 minutes on 8 cores beside other jobs, almost all of it the Verilator builds of the seven testbenches, which run one after another. The tests themselves run concurrently and take about 95 seconds. With `make coverage`, which builds the testbenches again, `.ci/run` took 48 minutes in a fresh clone on 8 cores, against the half hour the requirements aim at.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal.
 - slang, eqy and sby have no Debian package, so `.ci/run` stops on a machine without them.
