@@ -22,7 +22,7 @@ SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220
   OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
   $(ASAP7_LIB)/asap7sc7p5t_$(group))
 
-.PHONY: all lint elab test coverage formal formal-sim synth gate model-check mutants clean
+.PHONY: all lint elab test coverage formal formal-sim synth pnr gate model-check mutants clean
 
 all: lint elab test
 
@@ -91,6 +91,21 @@ synth-%: | $(BUILD)
 	  WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
 	$(if $(VDF_BLACKBOXES),perl -0pi -e 's/(\n\s*vdf_\w+) #\((?:[^()]|\([^()]*\))*\)/$$1/g' $(call SYNTH_NETLIST,$*), \
 	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
+
+# layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
+# PNR_PARTITIONS picks partitions, PNR_JOBS how many run at once
+PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq
+PNR_JOBS ?= 2
+PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
+
+pnr: | $(BUILD)
+	$(MAKE) -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARTITIONS))
+
+pnr-%: | $(BUILD)
+	mkdir -p $(BUILD)/pnr/$*
+	cd $(BUILD)/pnr/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* WORK_HOME=$(BUILD)/pnr/$* \
+	  NUM_CORES=$(NPROC) route $(call PNR_LOG,$*) > $(BUILD)/pnr/$*/flow.log 2>&1
 
 # gate-level checks on the netlists of make synth; GATE_SYNTH may list further synthesis folders, searched in order
 GATE_SYNTH ?= $(BUILD)/synth
