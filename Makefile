@@ -6,7 +6,7 @@ export TMPDIR ?= /tmp
 
 RTL_F := rtl/vdf_top.f
 RTL := $(shell cat $(RTL_F))
-NPROC := $(shell nproc)
+NPROC ?= $(shell nproc)
 
 VERILATOR ?= verilator
 VFLAGS ?=
