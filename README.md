@@ -93,8 +93,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles), 0.887 (data at 15 cycles) | `make test` (ctrl_tput_fma, ctrl_tput_fma_load15) |
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
-| reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through reset and a short traffic phase, then `top_smoke` on the netlists in Verilator (`GATE_FLAGS="--only reset"` runs the first part alone; not in CI) |
-| `make model-check` |
+| reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
 | RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
