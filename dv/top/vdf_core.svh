@@ -56,6 +56,10 @@ class vdf_core;
   bit                             request_flush_valid;
   tag_t                           request_flush_tag;
   int                             reset_cycles;
+  vdf_instr                       after_reset            [  $];
+  bit                             reset_stray;
+  bit                             reset_stray_store;
+  tag_t                           stray_load_tags        [  $];
 
   // flush trigger relative to one instruction
   vdf_instr                       trigger_ins;
@@ -424,6 +428,15 @@ class vdf_core;
       plan_load = ready[$urandom_range(ready.size()-1)];
       return;
     end
+    // data for a load offered only in reset, which must not be reported
+    if (stray_load_tags.size() > 0) begin
+      tag_t tag = stray_load_tags.pop_front();
+      if (live[tag] == null) begin
+        plan_junk_load = 1'b1;
+        plan_junk_tag  = tag;
+      end
+      return;
+    end
     // data for a tag with no waiting load must be dropped
     if (vdf_stimulus::chance(junk_load_percent)) begin
       tag_t tag = tag_t'($urandom);
@@ -458,6 +471,21 @@ class vdf_core;
     vif.cmt_tag = {tag_t'($urandom), tag_t'($urandom)};
     vif.flush_valid = 1'b0;
     vif.flush_tag = tag_t'($urandom);
+
+    // Offers that reset must refuse carry tags far beyond the window, so that a transfer taken in
+    // reset shows up later as a report or a store for a tag that is not in flight.
+    if (reset_stray) begin
+      tag_t stray = next_tag + tag_t'(96);
+      vif.op_valid = 1'b1;
+      vif.op_opcode = OP_ADD;
+      vif.op_format = FMT_D64_DPD;
+      vif.op_round = RM_TIES_EVEN;
+      vif.op_tag = stray;
+      vif.mem_valid = 1'b1;
+      vif.mem_store = reset_stray_store;
+      vif.mem_tag = stray + 1;
+      if (!reset_stray_store) stray_load_tags.push_back(stray + 1);
+    end
   endfunction
 
   function void drive();
@@ -704,6 +732,8 @@ class vdf_core;
       request_flush_valid = 1'b0;
       base_tag = next_tag - 1;
       reload_registers();
+      push_front(after_reset);
+      after_reset.delete();
     end
     was_in_reset = 1'b1;
     note_progress();

@@ -243,6 +243,7 @@ class vdf_tests;
       "stpair": test_store_pairs();
       "lsqorder": test_lsq_order();
       "reset": test_reset();
+      "reset1": test_reset1();
       "flush": test_flush();
       "illegal": test_illegal();
       "status": test_status();
@@ -638,6 +639,225 @@ class vdf_tests;
       else core.fail("no transfer on both lanes in the first cycle after reset");
     end
     core.drain();
+  endtask
+
+  // operations seen between the entry and the exit of each pipe
+  bit reset1_inside[5][128];
+
+  function void reset1_track(pipe_e pipe, logic in_valid, tag_t in_tag, logic out_valid,
+                             tag_t out_tag);
+    if (out_valid) reset1_inside[pipe][out_tag] = 1'b0;
+    if (in_valid) reset1_inside[pipe][in_tag] = 1'b1;
+  endfunction
+
+  task reset1_step();
+    core.step();
+    if (core.in_reset) begin
+      foreach (reset1_inside[p, t]) reset1_inside[p][t] = 1'b0;
+      return;
+    end
+    reset1_track(PIPE_ADD, vif.add_in_valid, vif.add_in_tag, vif.add_out_valid, vif.add_out_tag);
+    reset1_track(PIPE_MUL, vif.mul_in_valid, vif.mul_in_tag, vif.mul_out_valid, vif.mul_out_tag);
+    reset1_track(PIPE_DIV, vif.div_in_valid, vif.div_in_tag, vif.div_out_valid, vif.div_out_tag);
+    reset1_track(PIPE_ELEM, vif.elem_in_valid, vif.elem_in_tag, vif.elem_out_valid,
+                 vif.elem_out_tag);
+    reset1_track(PIPE_CVT, vif.cvt_in_valid, vif.cvt_in_tag, vif.cvt_out_valid, vif.cvt_out_tag);
+  endtask
+
+  // A tag counts only while its operation belongs to the pipe, so that a borrowed pass seen on the
+  // vdf_mul probe never stands in for a multiply.
+  function bit pipe_busy(pipe_e pipe);
+    for (int t = 0; t < 128; t++) begin
+      vdf_instr ins = core.live[t];
+      if (reset1_inside[pipe][t] && ins != null && ins.lane == LANE_OP && op_pipe(
+              opcode_e'(ins.opcode)
+          ) == pipe)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the state a one-cycle reset must meet: every pipe busy, loads waiting for data, a store not yet
+  // committed and committed stores held by the load-store unit
+  function bit reset1_ready();
+    bit load_waiting = 1'b0;
+    bit store_open = 1'b0;
+    for (int p = 0; p < 5; p++) if (!pipe_busy(pipe_e'(p))) return 1'b0;
+    foreach (core.inflight[i]) begin
+      vdf_instr ins = core.inflight[i];
+      if (ins.lane == LANE_LOAD && !ins.data_sent) load_waiting = 1'b1;
+      if (ins.lane == LANE_STORE && !ins.committed) store_open = 1'b1;
+    end
+    return load_waiting && store_open && core.store_out.size() > 0 && vif.st_valid && !vif.st_ready;
+  endfunction
+
+  // The exp and the divide hold back the commit of everything younger, so only as many short
+  // operations follow them as the 16-entry completion buffer takes.
+  task reset1_traffic(int round);
+    logic [FMT_W-1:0] wide_fmt = round % 2 == 0 ? FMT_D128_DPD : FMT_D128_BID;
+    logic [FMT_W-1:0] narrow_fmt = round % 2 == 0 ? FMT_D64_BID : FMT_D64_DPD;
+    int p = vdf_stimulus::precision(wide_fmt);
+    vdf_instr slow;
+    core.push(load_operand(5'd1, wide_fmt, elem_lead(wide_fmt, 1'($urandom_range(1)), 2, 1)));
+    core.push(load_operand(5'd2, wide_fmt, elem_encode(wide_fmt, 1'b0, random_coefficient(p), -10)
+              ));
+    core.push(load_operand(5'd3, wide_fmt, elem_encode(wide_fmt, 1'b1, random_coefficient(p), -20)
+              ));
+    core.push(load_operand(5'd4, narrow_fmt, stim.finite(narrow_fmt)));
+    core.push(load_operand(5'd5, narrow_fmt, stim.finite(narrow_fmt)));
+    core.push(
+        op(
+        OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 5'd0, 5'd0, 5'd0, status_word(3'(1 + round % 4), '0)
+        ));
+    core.drain();
+    core.st_block = 1'b1;
+    core.push(store(5'd4, 1'b0));
+    core.push(store(5'd2, 1'b1));
+    core.push(op(OP_EXP, wide_fmt, RM_TIES_EVEN, 5'd1, 5'd1, 5'd10));
+    core.push(op(OP_DIV, wide_fmt, RM_TIES_EVEN, 5'd2, 5'd3, 5'd11));
+    slow = load_operand(5'd20, narrow_fmt, stim.finite(narrow_fmt));
+    slow.latency = 80;
+    core.push(slow);
+    core.push(store(5'd5, 1'b0));
+    for (int n = 0; n < 12; n++) begin
+      case (n % 3)
+        0: core.push(op(OP_CVT_D128DPD, narrow_fmt, RM_TIES_EVEN, 5'd4, 5'd4, reg_t'(12 + n % 4)));
+        1: core.push(op(OP_MUL, narrow_fmt, RM_TIES_EVEN, 5'd4, 5'd5, reg_t'(16 + n % 4)));
+        default: core.push(op(OP_ADD, narrow_fmt, RM_TIES_EVEN, 5'd4, 5'd5, reg_t'(24 + n % 4)));
+      endcase
+      if (n % 4 == 3) begin
+        vdf_instr value = load_operand(reg_t'(21 + n / 4), narrow_fmt, stim.finite(narrow_fmt));
+        value.latency = 60;
+        core.push(value);
+      end
+    end
+  endtask
+
+  // first instructions after reset: both lanes, the operation lane alone, the memory lane alone
+  function void reset1_first(int variant, int round, ref vdf_instr first[$]);
+    vdf_instr convert = op(
+        OP_CVT_FROM_S64, any_format(), stim.rounding(0), 5'd0, 5'd0, 5'd0, {$urandom, $urandom}
+    );
+    vdf_instr read = op(OP_SR_READ, FMT_D64_DPD, RM_TIES_EVEN, 5'd0, 5'd0, 5'd9);
+    logic [FMT_W-1:0] fmt = any_format();
+    vdf_instr value = load_operand(5'd6, fmt, stim.operand(fmt));
+    first.delete();
+    case (variant)
+      0: begin
+        first.push_back(round < 3 ? convert : value);
+        first.push_back(round < 3 ? value : read);
+      end
+      1: begin
+        first.push_back(round < 3 ? read : convert);
+        first.push_back(round < 3 ? convert : read);
+      end
+      default: begin
+        first.push_back(value);
+        first.push_back(round < 3 ? load_operand(5'd7, fmt, stim.operand(fmt)) : store(5'd6, fmt[1]
+                        ));
+      end
+    endcase
+  endfunction
+
+  task test_reset1();
+    calm();
+    settle();
+    for (int round = 0; round < 6; round++) begin
+      int variant = round % 3;
+      int waited = 0;
+      int_t status_before;
+      vdf_instr first[$];
+      string what = variant == 0 ? "both lanes" : variant == 1 ? "operation lane alone" :
+          "memory lane alone";
+      calm();
+      reset1_traffic(round);
+      while (!reset1_ready() && waited < 400 && !core.hung) begin
+        reset1_step();
+        waited++;
+      end
+      if (core.hung) return;
+      if (!reset1_ready()) begin
+        core.fail($sformatf(
+                  "round %0d: the traffic never reached every pipe, loads and held stores", round));
+        core.st_block = 1'b0;
+        core.drain();
+        continue;
+      end
+      core.pass();
+      core.trace($sformatf(
+                 "round %0d: one-cycle reset after %0d cycles of traffic, %0d in flight, %0d stores held",
+                 round,
+                 waited,
+                 core.inflight.size(),
+                 core.store_out.size()
+                 ));
+
+      // one reset cycle, with offers on both lanes that must be refused
+      status_before = vif.status;
+      reset1_first(variant, round, first);
+      foreach (first[i]) core.after_reset.push_back(first[i]);
+      core.reset_stray = 1'b1;
+      core.reset_stray_store = round >= 3;
+      core.request_reset(1);
+      core.st_block = 1'b0;
+      reset1_step();
+      core.reset_stray = 1'b0;
+      if (!core.in_reset || core.reset_cycles != 0)
+        core.fail($sformatf("round %0d: the testbench did not hold reset for one cycle", round));
+
+      // first cycle after reset
+      reset1_step();
+      if (core.in_reset || core.reset_end_cycle != core.cycle - 1)
+        core.fail($sformatf("round %0d: the testbench did not end reset after one cycle", round));
+      if (status_before == SR_RESET)
+        core.fail($sformatf(
+                  "round %0d: the status register held its reset value before reset", round));
+      else if (vif.status == SR_RESET) core.pass();
+      else
+        core.fail($sformatf(
+                  "round %0d: status register %016h after reset (%016h before), reset value %016h",
+                  round,
+                  vif.status,
+                  status_before,
+                  SR_RESET
+                  ));
+      case (variant)
+        0: begin
+          if (first[0].accept_cycle == core.reset_end_cycle && first[1].accept_cycle == core.reset_end_cycle &&
+              first[0].accepted && first[1].accepted)
+            core.pass();
+          else
+            core.fail($sformatf(
+                      "round %0d, %0s: %0s and %0s not both taken in the first cycle after reset",
+                      round,
+                      what,
+                      first[0].describe(),
+                      first[1].describe()
+                      ));
+        end
+        default: begin
+          bit idle = variant == 1 ? core.plan_mem == null : core.plan_op == null;
+          if (first[0].accepted && first[0].accept_cycle == core.reset_end_cycle && idle &&
+              !core.first_dual_after_reset)
+            core.pass();
+          else
+            core.fail($sformatf(
+                      "round %0d, %0s: %0s not taken alone in the first cycle after reset",
+                      round,
+                      what,
+                      first[0].describe()
+                      ));
+        end
+      endcase
+
+      // normal traffic, checked by the scoreboard
+      lively();
+      for (int n = 0; n < 300; n++) core.push(random_instr());
+      core.drain();
+      if (core.hung) return;
+      if (first[1].committed) core.pass();
+      else core.fail($sformatf("round %0d: %0s was never committed", round, first[1].describe()));
+    end
   endtask
 
   task test_flush();
