@@ -8,6 +8,7 @@
       "elem_random": test_elem_random();
       "elem_flush_sweep": test_elem_flush_sweep();
       "elem_latency": test_elem_latency();
+      "elem_contention": test_elem_contention();
       "late_pair": test_elem_late_pair();
       "accuracy": test_elem_accuracy();
       default: found = 1'b0;
@@ -854,5 +855,240 @@
     $display("measure: accuracy shard, %0d vectors, %0d results written", index, written);
     if (written == index && index > 0) core.pass();
     else core.fail($sformatf("%0d of %0d results written", written, index));
+    core.elem_summary();
+  endtask
+
+  // p digits at lead.xxx * 10^decade, with a nonzero last digit
+  function data_t elem_lead(logic [FMT_W-1:0] fmt, bit sign, int lead, int decade);
+    int p = vdf_stimulus::precision(fmt);
+    logic [127:0] unit = vdf_stimulus::power_of_ten(p - 1);
+    logic [127:0] coef = 128'(lead) * unit + random_below(unit);
+    if (coef % 128'd10 == 0) coef = coef + 128'(1 + $urandom_range(8));
+    return elem_encode(fmt, sign, coef, decade - (p - 1));
+  endfunction
+
+  // Arguments with the most borrowed passes: exp and 10^x with |x| >= 1 and a full fraction, and
+  // logarithms with k != 0 and a first factor other than one.
+  function void elem_contention_arguments(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt,
+                                          ref data_t args[$]);
+    int high_decade = fmt[1] ? 3 : 2;
+    int exp_lead = fmt[1] ? 9 : 7;
+    int exp10_lead = fmt[1] ? 5 : 2;
+    int decades_d64[8] = '{1, 2, -1, -3, 20, -45, 300, -300};
+    int decades_d128[8] = '{1, 2, -1, -3, 40, -400, 6000, -6000};
+    args.delete();
+    if (opcode inside {OP_LN, OP_LOG10}) begin
+      for (int j = 0; j < 8; j++) begin
+        int decade = fmt[1] ? decades_d128[j] : decades_d64[j];
+        int lead = 2 + $urandom_range(6);
+        // m in [0.5, 5), so a leading digit of 5 or more moves k up by one
+        if (decade + (lead >= 5 ? 1 : 0) == 0) lead = 3;
+        args.push_back(elem_lead(fmt, 1'b0, lead, decade));
+      end
+      return;
+    end
+    args.push_back(elem_lead(fmt, 1'b0, 1 + $urandom_range(8), 0));
+    args.push_back(elem_lead(fmt, 1'b1, 1 + $urandom_range(8), 0));
+    args.push_back(elem_lead(fmt, 1'($urandom_range(1)), 1 + $urandom_range(8), 1));
+    if (opcode == OP_EXP) begin
+      args.push_back(elem_lead(fmt, 1'b0, 1 + $urandom_range(exp_lead - 1), high_decade));
+      args.push_back(elem_lead(fmt, 1'b1, 1 + $urandom_range(exp_lead - 1), high_decade));
+      args.push_back(elem_value(fmt, "-230.2585092994045684017991454684364207601101489"));
+    end else begin
+      args.push_back(elem_lead(fmt, 1'b0, 1 + $urandom_range(exp10_lead - 1), high_decade));
+      args.push_back(elem_lead(fmt, 1'b1, 1 + $urandom_range(exp10_lead - 1), high_decade));
+      args.push_back(elem_lead(fmt, 1'b1, 1 + $urandom_range(8), 1));
+    end
+    // beside overflow and the subnormal threshold, with the largest k
+    args.push_back(elem_value(fmt, elem_threshold(opcode, fmt, 0), -1));
+    args.push_back(elem_value(fmt, elem_threshold(opcode, fmt, 1), -1));
+  endfunction
+
+  localparam string BACKGROUND_NAME[3] = '{
+      "decimal64 FMA stream",
+      "decimal128 multiply stream",
+      "random add and FMA mix"
+  };
+
+  // worst cycles per stream, format and function, -1 when not measured
+  int     contention_unit_worst  [3] [4][4];
+  int     contention_unit_best   [3] [4][4];
+  int     contention_report_worst[3] [4][4];
+  int     contention_count       [3] [4][4];
+  longint contention_mul_entries [3];
+  bit     contention_elem_busy;
+  int     contention_slot;
+
+  // one slot of a stream: an operation on registers 0 to 7 into 12 to 19, and a load into 8 to 11
+  function void push_background(int background, int n);
+    logic [FMT_W-1:0] fmt = background == 1 ? FMT_D128_DPD : FMT_D64_DPD;
+    bit fused = background == 0 || (background == 2 && vdf_stimulus::chance(50));
+    logic [OPC_W-1:0] opcode = background == 1 ? OP_MUL : fused ? OP_FMA : OP_ADD;
+    core.push(op(
+              opcode,
+              fmt,
+              RM_TIES_EVEN,
+              reg_t'(n % 8),
+              reg_t'((n + 3) % 8),
+              reg_t'(12 + n % 8),
+              '0,
+              reg_t'((n + 5) % 8)
+              ));
+    core.push(load(reg_t'(8 + n % 4), stim.operand(FMT_D64_DPD), 1'b0));
+  endfunction
+
+  task contention_step(int background);
+    tag_t tag;
+    elem_step();
+    tag = vif.mul_in_tag;
+    if (vif.elem_in_valid) contention_elem_busy = 1'b1;
+    if (contention_elem_busy && vif.mul_in_valid && core.live[tag] != null && is_mul_op(
+            core.live[tag]
+        ))
+      contention_mul_entries[background]++;
+    if (vif.elem_out_valid) contention_elem_busy = 1'b0;
+  endtask
+
+  // one elementary operation issued into a running stream, which keeps going until it reports
+  task contention_case(int background, logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt, data_t arg,
+                       int index);
+    int f = int'(fmt[1:0]);
+    int e = opcode == OP_EXP ? 0 : opcode == OP_LN ? 1 : opcode == OP_LOG10 ? 2 : 3;
+    int unit_limit = fmt[1] ? ELEM_LAT_D128 : ELEM_LAT_D64;
+    int spent = 0;
+    int lead = $urandom_range(3);
+    int unit_cycles;
+    int report_cycles;
+    vdf_instr target;
+
+    // the argument is loaded early enough that the operation never waits for it at the IQ head
+    core.push(load_operand(reg_t'(20 + index % 8), fmt, arg));
+    for (int n = 0; n < 20 + lead; n++) push_background(background, contention_slot++);
+    target = op(
+        opcode,
+        fmt,
+        RND_W'($urandom_range(
+            4
+        )),
+        reg_t'(20 + index % 8),
+        reg_t'(20 + index % 8),
+        reg_t'(28 + index % 4)
+    );
+    core.push(target);
+    while (!target.reported && !core.hung && spent < 2000) begin
+      while (core.upcoming.size() < 8) push_background(background, contention_slot++);
+      contention_step(background);
+      spent++;
+    end
+    if (!target.reported) begin
+      core.fail($sformatf(
+                "%0s behind the %0s: no report after %0d cycles",
+                target.describe(),
+                BACKGROUND_NAME[background],
+                spent
+                ));
+      core.hung = 1'b1;
+      return;
+    end
+    if (!(elem_in_cycle[target.tag] > target.accept_cycle &&
+          elem_out_cycle[target.tag] > elem_in_cycle[target.tag])) begin
+      core.fail($sformatf("%0s: no pass through vdf_elem to measure", target.describe()));
+      return;
+    end
+    unit_cycles   = int'(elem_out_cycle[target.tag] - elem_in_cycle[target.tag]);
+    report_cycles = int'(target.report_cycle - target.accept_cycle);
+    if (contention_unit_worst[background][f][e] < unit_cycles)
+      contention_unit_worst[background][f][e] = unit_cycles;
+    if (contention_unit_best[background][f][e] > unit_cycles)
+      contention_unit_best[background][f][e] = unit_cycles;
+    if (contention_report_worst[background][f][e] < report_cycles)
+      contention_report_worst[background][f][e] = report_cycles;
+    contention_count[background][f][e]++;
+    if (unit_cycles <= unit_limit) core.pass();
+    else
+      core.fail($sformatf(
+                "%0s behind the %0s: %0d cycles in vdf_elem from cycle %0d (limit %0d), dispatch to report %0d",
+                target.describe(),
+                BACKGROUND_NAME[background],
+                unit_cycles,
+                elem_in_cycle[target.tag],
+                unit_limit,
+                report_cycles
+                ));
+  endtask
+
+  task test_elem_contention();
+    int pushed = 0;
+    calm();
+    core.elem_collect = 1'b1;
+    settle();
+    if (!elem_built() || !multiplier_built()) return;
+    foreach (contention_unit_worst[b, f, e]) begin
+      contention_unit_worst[b][f][e] = -1;
+      contention_unit_best[b][f][e] = 1 << 30;
+      contention_report_worst[b][f][e] = -1;
+      contention_count[b][f][e] = 0;
+    end
+
+    for (int background = 0; background < 3; background++) begin
+      logic [FMT_W-1:0] stream_fmt = background == 1 ? FMT_D128_DPD : FMT_D64_DPD;
+      int latency = background == 2 ? vdf_stimulus::urange(1, 13) : 13;
+      contention_slot = 0;
+      core.load_latency_min = latency;
+      core.load_latency_max = latency;
+      contention_elem_busy = 1'b0;
+      for (int r = 0; r < 8; r++)
+      core.push(load_operand(reg_t'(r), stream_fmt, stim.finite(stream_fmt)));
+      elem_drain();
+      for (int f = 0; f < 4; f++) begin
+        foreach (ELEM_OPS[i]) begin
+          data_t args[$];
+          elem_contention_arguments(ELEM_OPS[i], FMT_W'(f), args);
+          foreach (args[j]) begin
+            contention_case(background, ELEM_OPS[i], FMT_W'(f), args[j], pushed);
+            pushed++;
+            if (core.hung) break;
+          end
+          if (core.hung) break;
+        end
+        if (core.hung) break;
+      end
+      elem_drain();
+      if (core.hung) break;
+      $display(
+          "measure: %0s, %0d multiplies entered vdf_mul while an elementary operation was in vdf_elem",
+          BACKGROUND_NAME[background], contention_mul_entries[background]);
+      if (contention_mul_entries[background] > 0) core.pass();
+      else
+        core.fail($sformatf(
+                  "%0s: no multiply met an elementary operation", BACKGROUND_NAME[background]));
+    end
+    elem_expect_committed(pushed, "contention");
+
+    for (int f = 0; f < 4; f++) begin
+      foreach (ELEM_OPS[e]) begin
+        int unit_worst = -1;
+        int unit_best = 1 << 30;
+        int report_worst = -1;
+        int count = 0;
+        string streams = "";
+        for (int b = 0; b < 3; b++) begin
+          if (contention_unit_worst[b][f][e] > unit_worst)
+            unit_worst = contention_unit_worst[b][f][e];
+          if (contention_unit_best[b][f][e] < unit_best) unit_best = contention_unit_best[b][f][e];
+          if (contention_report_worst[b][f][e] > report_worst)
+            report_worst = contention_report_worst[b][f][e];
+          count += contention_count[b][f][e];
+          streams = {
+            streams, $sformatf("%0s %0d", b == 0 ? "" : ",", contention_unit_worst[b][f][e])
+          };
+        end
+        $display(
+            "measure: %0s %0s under contention, %0d to %0d cycles in vdf_elem (limit %0d), worst dispatch to report %0d (%0d with empty queues), worst per stream (FMA, decimal128 multiply, mix)%0s, %0d arguments",
+            vdf_instr::op_name(ELEM_OPS[e]), vdf_instr::format_name(FMT_W'(f)), unit_best,
+            unit_worst, f >= 2 ? ELEM_LAT_D128 : ELEM_LAT_D64, report_worst, f >= 2 ? 107 : 54,
+            streams, count);
+      end
+    end
     core.elem_summary();
   endtask
