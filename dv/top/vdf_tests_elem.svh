@@ -911,11 +911,12 @@
   };
 
   // worst cycles per stream, format and function, -1 when not measured
-  int     contention_unit_worst  [3] [4][4];
-  int     contention_unit_best   [3] [4][4];
-  int     contention_report_worst[3] [4][4];
-  int     contention_count       [3] [4][4];
-  longint contention_mul_entries [3];
+  int     contention_unit_worst   [3] [4][4];
+  int     contention_unit_best    [3] [4][4];
+  int     contention_report_worst [3] [4][4];
+  int     contention_request_worst[3] [4][4];
+  int     contention_count        [3] [4][4];
+  longint contention_mul_entries  [3];
   bit     contention_elem_busy;
   int     contention_slot;
 
@@ -959,6 +960,7 @@
     int lead = $urandom_range(3);
     int unit_cycles;
     int report_cycles;
+    int request_cycles;
     vdf_instr target;
 
     // the argument is loaded early enough that the operation never waits for it at the IQ head
@@ -975,6 +977,7 @@
         reg_t'(28 + index % 4)
     );
     core.push(target);
+    elem_req_cycle = -1;
     while (!target.reported && !core.hung && spent < 2000) begin
       while (core.upcoming.size() < 8) push_background(background, contention_slot++);
       contention_step(background);
@@ -995,8 +998,12 @@
       core.fail($sformatf("%0s: no pass through vdf_elem to measure", target.describe()));
       return;
     end
-    unit_cycles   = int'(elem_out_cycle[target.tag] - elem_in_cycle[target.tag]);
+    unit_cycles = int'(elem_out_cycle[target.tag] - elem_in_cycle[target.tag]);
     report_cycles = int'(target.report_cycle - target.accept_cycle);
+    request_cycles = elem_req_cycle > elem_in_cycle[target.tag] ?
+        int'(elem_req_cycle - elem_in_cycle[target.tag]) : -1;
+    if (contention_request_worst[background][f][e] < request_cycles)
+      contention_request_worst[background][f][e] = request_cycles;
     if (contention_unit_worst[background][f][e] < unit_cycles)
       contention_unit_worst[background][f][e] = unit_cycles;
     if (contention_unit_best[background][f][e] > unit_cycles)
@@ -1007,12 +1014,13 @@
     if (unit_cycles <= unit_limit) core.pass();
     else
       core.fail($sformatf(
-                "%0s behind the %0s: %0d cycles in vdf_elem from cycle %0d (limit %0d), dispatch to report %0d",
+                "%0s behind the %0s: %0d cycles in vdf_elem from cycle %0d (limit %0d), o_req after %0d, dispatch to report %0d",
                 target.describe(),
                 BACKGROUND_NAME[background],
                 unit_cycles,
                 elem_in_cycle[target.tag],
                 unit_limit,
+                request_cycles,
                 report_cycles
                 ));
   endtask
@@ -1027,6 +1035,7 @@
       contention_unit_worst[b][f][e] = -1;
       contention_unit_best[b][f][e] = 1 << 30;
       contention_report_worst[b][f][e] = -1;
+      contention_request_worst[b][f][e] = -1;
       contention_count[b][f][e] = 0;
     end
 
@@ -1070,6 +1079,7 @@
         int unit_worst = -1;
         int unit_best = 1 << 30;
         int report_worst = -1;
+        int request_worst = -1;
         int count = 0;
         string streams = "";
         for (int b = 0; b < 3; b++) begin
@@ -1078,16 +1088,18 @@
           if (contention_unit_best[b][f][e] < unit_best) unit_best = contention_unit_best[b][f][e];
           if (contention_report_worst[b][f][e] > report_worst)
             report_worst = contention_report_worst[b][f][e];
+          if (contention_request_worst[b][f][e] > request_worst)
+            request_worst = contention_request_worst[b][f][e];
           count += contention_count[b][f][e];
           streams = {
             streams, $sformatf("%0s %0d", b == 0 ? "" : ",", contention_unit_worst[b][f][e])
           };
         end
         $display(
-            "measure: %0s %0s under contention, %0d to %0d cycles in vdf_elem (limit %0d), worst dispatch to report %0d (%0d with empty queues), worst per stream (FMA, decimal128 multiply, mix)%0s, %0d arguments",
+            "measure: %0s %0s under contention, %0d to %0d cycles in vdf_elem (limit %0d) with o_req after at most %0d, worst dispatch to report %0d (%0d with empty queues), worst per stream (FMA, decimal128 multiply, mix)%0s, %0d arguments",
             vdf_instr::op_name(ELEM_OPS[e]), vdf_instr::format_name(FMT_W'(f)), unit_best,
-            unit_worst, f >= 2 ? ELEM_LAT_D128 : ELEM_LAT_D64, report_worst, f >= 2 ? 107 : 54,
-            streams, count);
+            unit_worst, f >= 2 ? ELEM_LAT_D128 : ELEM_LAT_D64, request_worst, report_worst,
+            f >= 2 ? 107 : 54, streams, count);
       end
     end
     core.elem_summary();
