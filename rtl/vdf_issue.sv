@@ -67,92 +67,66 @@ module vdf_issue
     output logic o_borrow_grant
 );
 
-  localparam int SEL_W = 2;
   localparam int PTR_W = $clog2(IQ_DEPTH);
-  localparam int KIND_W = $bits(kind_e);
-  localparam int PIPE_W = $bits(pipe_e);
-  localparam int ENTRY_W = TAG_W + OPC_W + RND_W + (NUM_SRC + 1) * REG_W + INT_W + NUM_SRC + 7 +
-      KIND_W + PIPE_W + 1 + SEL_W;
-  localparam int TAG_LSB = ENTRY_W - TAG_W;
 
   // issue queue, with a copy of the oldest entry in the head registers
-  logic    [IQ_DEPTH-1:0] iq_valid_r;
-  logic    [ ENTRY_W-1:0] iq_entry_r    [IQ_DEPTH];
-  logic    [   PTR_W-1:0] rd_ptr_r;
-  logic                   head_valid_r;
-  logic    [ ENTRY_W-1:0] head_entry_r;
-  logic                   op_ready_r;
-
-  // head fields
-  tag_t                   head_tag;
-  logic    [   OPC_W-1:0] head_opcode;
-  logic    [   RND_W-1:0] head_round;
-  reg_t    [ NUM_SRC-1:0] head_src;
-  reg_t                   head_dst;
-  int_t                   head_int;
-  logic    [ NUM_SRC-1:0] head_used;
-  logic                   head_illegal;
-  logic                   head_d128;
-  logic                   head_bid;
-  logic                   head_src_d128;
-  logic                   head_src_bid;
-  logic                   head_status;
-  logic                   head_dst_en;
-  logic    [  KIND_W-1:0] head_kind;
-  logic    [  PIPE_W-1:0] head_pipe;
-  logic                   head_bid_en;
-  logic    [   SEL_W-1:0] head_bid_last;
+  logic      [ IQ_DEPTH-1:0] iq_valid_r;
+  iq_entry_t                 iq_entry_r    [IQ_DEPTH];
+  logic      [    PTR_W-1:0] rd_ptr_r;
+  logic                      head_valid_r;
+  iq_entry_t                 head_entry_r;
+  logic                      op_ready_r;
 
   // dispatch decode
-  opcode_e                in_op;
-  logic                   in_illegal;
-  logic    [ NUM_SRC-1:0] in_used;
-  logic                   in_wide_bid;
-  logic                   in_int_bid;
-  logic    [   SEL_W-1:0] in_bid_last;
-  logic    [ ENTRY_W-1:0] in_entry;
-  logic                   in_flushed;
-  logic                   accept;
+  opcode_e                   in_op;
+  logic                      in_illegal;
+  logic      [  NUM_SRC-1:0] in_used;
+  logic                      in_wide_bid;
+  logic                      in_int_bid;
+  logic      [BID_SEL_W-1:0] in_bid_last;
+  iq_entry_t                 in_entry;
+  logic                      in_flushed;
+  logic                      accept;
 
   // queue update
-  logic    [IQ_DEPTH-1:0] kept;
-  logic    [     PTR_W:0] kept_count;
-  logic    [   PTR_W-1:0] wr_ptr;
-  logic    [   PTR_W-1:0] next_ptr;
-  logic    [IQ_DEPTH-1:0] write_onehot;
-  logic    [IQ_DEPTH-1:0] issue_onehot;
-  logic    [IQ_DEPTH-1:0] valid_nxt;
-  logic                   write_head;
-  logic                   write_next;
-  logic                   next_valid;
-  logic    [ ENTRY_W-1:0] next_entry;
+  logic      [ IQ_DEPTH-1:0] kept;
+  logic      [      PTR_W:0] kept_count;
+  logic      [    PTR_W-1:0] wr_ptr;
+  logic      [    PTR_W-1:0] next_ptr;
+  logic      [ IQ_DEPTH-1:0] write_onehot;
+  logic      [ IQ_DEPTH-1:0] issue_onehot;
+  logic      [ IQ_DEPTH-1:0] valid_nxt;
+  logic                      write_head;
+  logic                      write_next;
+  logic                      next_valid;
+  iq_entry_t                 next_entry;
 
   // operand select
-  logic    [ NUM_SRC-1:0] src_ready;
-  data_t   [ NUM_SRC-1:0] src_data;
-  logic                   sources_ready;
+  logic      [  NUM_SRC-1:0] src_ready;
+  data_t     [  NUM_SRC-1:0] src_data;
+  logic                      sources_ready;
 
   // issue control
-  logic                   head_flushed;
-  logic                   head_multi;
-  logic                   head_free;
-  logic    [         2:0] head_hold;
-  logic                   late_stall;
-  logic                   bid_busy_r;
-  logic    [   SEL_W-1:0] bid_step_r;
-  logic                   bid_start;
-  logic                   bid_pre;
-  logic                   final_cycle;
-  logic                   issue_ok;
-  logic                   issue_fire;
-  ctl_t                   head_ctl;
+  logic                      head_flushed;
+  logic                      head_multi;
+  logic                      head_free;
+  logic      [          2:0] head_hold;
+  logic                      late_stall;
+  logic                      bid_busy_r;
+  logic      [BID_SEL_W-1:0] bid_step_r;
+  logic                      bid_start;
+  logic                      bid_pre;
+  logic                      final_cycle;
+  logic                      issue_ok;
+  logic                      issue_fire;
+  ctl_t                      head_ctl;
 
   // issue register
-  logic                   iss_valid_r;
-  ctl_t                   iss_ctl_r;
-  data_t   [ NUM_SRC-1:0] iss_opnd_r;
-  logic                   iss_bid_en_r;
-  logic    [   SEL_W-1:0] iss_bid_sel_r;
+  logic                      iss_valid_r;
+  ctl_t                      iss_ctl_r;
+  data_t     [  NUM_SRC-1:0] iss_opnd_r;
+  logic                      iss_bid_en_r;
+  logic      [BID_SEL_W-1:0] iss_bid_sel_r;
 
   // decode at dispatch
   assign in_op = opcode_e'(i_op_opcode);
@@ -165,36 +139,34 @@ module vdf_issue
     in_wide_bid = !in_illegal && i_op_format[1] && i_op_format[0] && in_used != '0;
     in_int_bid = !in_illegal && (in_op == OP_CVT_FROM_S64 || in_op == OP_CVT_FROM_U64);
     if (in_wide_bid && in_used[2]) begin
-      in_bid_last = SEL_W'(2);
+      in_bid_last = BID_SEL_W'(2);
     end else if (in_wide_bid && in_used[1]) begin
-      in_bid_last = SEL_W'(1);
+      in_bid_last = BID_SEL_W'(1);
     end else begin
       in_bid_last = '0;
     end
   end
 
-  assign in_entry = {
-    i_op_tag,
-    i_op_opcode,
-    i_op_round,
-    i_op_src_c,
-    i_op_src_b,
-    i_op_src_a,
-    i_op_dst,
-    i_op_int,
-    in_used,
-    in_illegal,
-    !in_illegal && op_d128(in_op, i_op_format),
-    !in_illegal && op_bid(in_op, i_op_format),
-    !in_illegal && i_op_format[1],
-    !in_illegal && i_op_format[0],
-    !in_illegal && (in_op == OP_SR_READ || in_op == OP_SR_WRITE),
-    !in_illegal && op_writes_dst(in_op),
-    in_illegal ? KIND_NONE : op_kind(in_op),
-    in_illegal ? PIPE_ADD : op_pipe(in_op),
-    in_wide_bid || in_int_bid,
-    in_bid_last
-  };
+  always_comb begin
+    in_entry.tag = i_op_tag;
+    in_entry.op = in_op;
+    in_entry.round = i_op_round;
+    in_entry.src = {i_op_src_c, i_op_src_b, i_op_src_a};
+    in_entry.dst = i_op_dst;
+    in_entry.imm = i_op_int;
+    in_entry.used = in_used;
+    in_entry.illegal = in_illegal;
+    in_entry.d128 = !in_illegal && op_d128(in_op, i_op_format);
+    in_entry.bid = !in_illegal && op_bid(in_op, i_op_format);
+    in_entry.src_d128 = !in_illegal && i_op_format[1];
+    in_entry.src_bid = !in_illegal && i_op_format[0];
+    in_entry.status = !in_illegal && (in_op == OP_SR_READ || in_op == OP_SR_WRITE);
+    in_entry.dst_en = !in_illegal && op_writes_dst(in_op);
+    in_entry.kind = in_illegal ? KIND_NONE : op_kind(in_op);
+    in_entry.pipe = in_illegal ? PIPE_ADD : op_pipe(in_op);
+    in_entry.bid_en = in_wide_bid || in_int_bid;
+    in_entry.bid_last = in_bid_last;
+  end
 
   assign in_flushed = i_flush_valid && tag_older(i_flush_tag, i_op_tag);
   assign accept = i_op_valid && op_ready_r && !in_flushed;
@@ -203,8 +175,7 @@ module vdf_issue
   always_comb begin
     kept_count = '0;
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      kept[i] = iq_valid_r[i] &&
-          !(i_flush_valid && tag_older(i_flush_tag, iq_entry_r[i][TAG_LSB+:TAG_W]));
+      kept[i] = iq_valid_r[i] && !(i_flush_valid && tag_older(i_flush_tag, iq_entry_r[i].tag));
       kept_count = kept_count + (PTR_W + 1)'(kept[i]);
     end
   end
@@ -269,30 +240,9 @@ module vdf_issue
     end
   end
 
-  assign {
-    head_tag,
-    head_opcode,
-    head_round,
-    head_src,
-    head_dst,
-    head_int,
-    head_used,
-    head_illegal,
-    head_d128,
-    head_bid,
-    head_src_d128,
-    head_src_bid,
-    head_status,
-    head_dst_en,
-    head_kind,
-    head_pipe,
-    head_bid_en,
-    head_bid_last
-  } = head_entry_r;
-
   // operand select
-  assign o_src_reg = head_src;
-  assign o_src_tag = head_tag;
+  assign o_src_reg = head_entry_r.src;
+  assign o_src_tag = head_entry_r.tag;
 
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_src
     vdf_operand_select u_select (
@@ -317,7 +267,7 @@ module vdf_issue
     );
   end
 
-  assign sources_ready = &(src_ready | ~head_used);
+  assign sources_ready = &(src_ready | ~head_entry_r.used);
 
   // bookings
   vdf_reserve u_reserve (
@@ -325,13 +275,13 @@ module vdf_issue
       .i_rst_n       (i_rst_n),
       .i_flush_valid (i_flush_valid),
       .i_flush_tag   (i_flush_tag),
-      .i_head_pipe   (pipe_e'(head_pipe)),
-      .i_head_d128   (head_d128),
+      .i_head_pipe   (head_entry_r.pipe),
+      .i_head_d128   (head_entry_r.d128),
       .o_head_free   (head_free),
       .o_head_hold   (head_hold),
       .o_late_stall  (late_stall),
       .i_issue       (issue_fire),
-      .i_issue_tag   (head_tag),
+      .i_issue_tag   (head_entry_r.tag),
       .i_div_req     (i_div_req),
       .i_div_d128    (i_div_d128),
       .o_div_grant   (o_div_grant),
@@ -343,17 +293,17 @@ module vdf_issue
   );
 
   // issue decision
-  assign head_flushed = i_flush_valid && tag_older(i_flush_tag, head_tag);
-  assign head_multi = head_bid_last != '0;
+  assign head_flushed = i_flush_valid && tag_older(i_flush_tag, head_entry_r.tag);
+  assign head_multi = head_entry_r.bid_last != '0;
 
   // A decimal128 BID operation with several sources takes its operands in the
   // first cycle and feeds the shared converter one source per cycle, so only
   // the last cycle checks the CB and the bookings.
   assign bid_start = head_valid_r && head_multi && !bid_busy_r && sources_ready && !head_flushed;
-  assign bid_pre = bid_busy_r && bid_step_r != head_bid_last;
+  assign bid_pre = bid_busy_r && bid_step_r != head_entry_r.bid_last;
   assign final_cycle = bid_busy_r ? !bid_pre : head_valid_r && !head_multi && sources_ready;
 
-  assign issue_ok = i_cb_room && !i_cb_status_busy && (!head_status || i_cb_empty) &&
+  assign issue_ok = i_cb_room && !i_cb_status_busy && (!head_entry_r.status || i_cb_empty) &&
                     head_free && !late_stall && !head_flushed;
   assign issue_fire = final_cycle && issue_ok;
 
@@ -366,7 +316,7 @@ module vdf_issue
       bid_step_r <= '0;
     end else if (bid_start) begin
       bid_busy_r <= 1'b1;
-      bid_step_r <= SEL_W'(1);
+      bid_step_r <= BID_SEL_W'(1);
     end else if (bid_pre) begin
       bid_step_r <= bid_step_r + 1'b1;
     end else if (issue_fire) begin
@@ -377,33 +327,33 @@ module vdf_issue
 
   // control record of the head
   always_comb begin
-    head_ctl.tag = head_tag;
+    head_ctl.tag = head_entry_r.tag;
     head_ctl.cb_idx = i_cb_tail;
-    head_ctl.op = opcode_e'(head_opcode);
-    head_ctl.d128 = head_d128;
-    head_ctl.bid = head_bid;
-    head_ctl.src_d128 = head_src_d128;
-    head_ctl.src_bid = head_src_bid;
-    head_ctl.rmode = rmode_e'(head_round);
-    if (head_round == RM_DYNAMIC) begin
+    head_ctl.op = head_entry_r.op;
+    head_ctl.d128 = head_entry_r.d128;
+    head_ctl.bid = head_entry_r.bid;
+    head_ctl.src_d128 = head_entry_r.src_d128;
+    head_ctl.src_bid = head_entry_r.src_bid;
+    head_ctl.rmode = rmode_e'(head_entry_r.round);
+    if (head_entry_r.round == RM_DYNAMIC) begin
       head_ctl.rmode = rmode_e'(i_status[SR_RMODE_LSB+:RND_W]);
     end
-    head_ctl.dst_en = head_dst_en;
-    head_ctl.dst = head_dst;
-    head_ctl.imm = head_int;
-    if (head_status && head_opcode == OP_SR_READ) begin
+    head_ctl.dst_en = head_entry_r.dst_en;
+    head_ctl.dst = head_entry_r.dst;
+    head_ctl.imm = head_entry_r.imm;
+    if (head_entry_r.status && head_entry_r.op == OP_SR_READ) begin
       head_ctl.imm = i_status;
     end
     head_ctl.hold = head_hold;
-    head_ctl.illegal = head_illegal;
+    head_ctl.illegal = head_entry_r.illegal;
   end
 
   // CB allocation
   assign o_alloc_valid  = issue_fire;
-  assign o_alloc_tag    = head_tag;
-  assign o_alloc_dst_en = head_dst_en;
-  assign o_alloc_dst    = head_dst;
-  assign o_alloc_kind   = kind_e'(head_kind);
+  assign o_alloc_tag    = head_entry_r.tag;
+  assign o_alloc_dst_en = head_entry_r.dst_en;
+  assign o_alloc_dst    = head_entry_r.dst;
+  assign o_alloc_kind   = head_entry_r.kind;
 
   // issue register
   always_ff @(posedge i_clk) begin
@@ -412,8 +362,8 @@ module vdf_issue
       iss_bid_en_r  <= 1'b0;
       iss_bid_sel_r <= '0;
     end else begin
-      iss_valid_r   <= issue_fire;
-      iss_bid_en_r  <= bid_start || (bid_pre && !head_flushed) || (issue_fire && head_bid_en);
+      iss_valid_r <= issue_fire;
+      iss_bid_en_r  <= bid_start || (bid_pre && !head_flushed) || (issue_fire && head_entry_r.bid_en);
       iss_bid_sel_r <= bid_busy_r ? bid_step_r : '0;
     end
   end
@@ -458,10 +408,10 @@ module vdf_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> !head_flushed);
   a_alloc_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_valid |-> !i_cb_status_busy && (!head_status || i_cb_empty));
+    o_alloc_valid |-> !i_cb_status_busy && (!head_entry_r.status || i_cb_empty));
   a_alloc_illegal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_alloc_valid && head_illegal) |-> o_alloc_kind == KIND_NONE && !o_alloc_dst_en);
+    (o_alloc_valid && head_entry_r.illegal) |-> o_alloc_kind == KIND_NONE && !o_alloc_dst_en);
 
   // the issue register follows every allocation and nothing else
   a_issue_follows :
@@ -472,10 +422,10 @@ module vdf_issue
   // converter steps cover the used sources in order
   a_bid_sources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid_r |-> head_used inside {3'b000, 3'b001, 3'b011, 3'b111});
+    head_valid_r |-> head_entry_r.used inside {3'b000, 3'b001, 3'b011, 3'b111});
   a_bid_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bid_busy_r |-> head_valid_r && head_multi && bid_step_r <= head_bid_last);
+    bid_busy_r |-> head_valid_r && head_multi && bid_step_r <= head_entry_r.bid_last);
   a_bid_started_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue_fire && !bid_busy_r) |-> sources_ready && !head_multi);

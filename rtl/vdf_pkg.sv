@@ -58,6 +58,9 @@ package vdf_pkg;
   // pipes present, one bit per pipe_e value; operations of the others complete as illegal
   localparam logic [4:0] PIPES_BUILT = 5'b11111;
 
+  // decimal128 BID source select of the shared converter
+  localparam int BID_SEL_W = 2;
+
   // multiplier array and borrowed passes
   localparam int MUL_B_DIGITS = 17;
   localparam int PROD_DIGITS = DIGITS + MUL_B_DIGITS;
@@ -204,6 +207,28 @@ package vdf_pkg;
     logic [2:0] hold;
     logic illegal;
   } ctl_t;
+
+  // issue queue entry, decoded at dispatch
+  typedef struct packed {
+    tag_t tag;
+    opcode_e op;
+    logic [RND_W-1:0] round;
+    reg_t [NUM_SRC-1:0] src;
+    reg_t dst;
+    int_t imm;
+    logic [NUM_SRC-1:0] used;
+    logic illegal;
+    logic d128;
+    logic bid;
+    logic src_d128;
+    logic src_bid;
+    logic status;
+    logic dst_en;
+    kind_e kind;
+    pipe_e pipe;
+    logic bid_en;
+    logic [BID_SEL_W-1:0] bid_last;
+  } iq_entry_t;
 
   // decoded operand
   typedef struct packed {

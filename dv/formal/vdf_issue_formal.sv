@@ -202,7 +202,7 @@ module vdf_issue_formal
   always_comb begin
     for (int p = 0; p < IQ_DEPTH; p++) begin
       entry_valid[p] = dut.iq_valid_r[PTR_W'(dut.rd_ptr_r+PTR_W'(p))];
-      entry_tag[p] = dut.iq_entry_r[PTR_W'(dut.rd_ptr_r+PTR_W'(p))][dut.TAG_LSB+:TAG_W];
+      entry_tag[p] = dut.iq_entry_r[PTR_W'(dut.rd_ptr_r+PTR_W'(p))].tag;
     end
   end
 
@@ -252,7 +252,7 @@ module vdf_issue_formal
 
   // head readiness as the CB and the operand sources present it
   assign head_valid = dut.head_valid_r;
-  assign head_status = dut.head_status;
+  assign head_status = dut.head_entry_r.status;
   assign env_ok = dut.sources_ready && i_cb_room && !i_cb_status_busy &&
                   (!head_status || i_cb_empty);
 
@@ -296,7 +296,7 @@ module vdf_issue_formal
       end else if (!elem_busy || elem_flushed) begin
         elem_wait_r <= '0;
       end
-      if (alloc_valid && dut.head_pipe == PIPE_ELEM) begin
+      if (alloc_valid && dut.head_entry_r.pipe == PIPE_ELEM) begin
         pass_count_r <= '0;
       end else if (borrow_grant) begin
         pass_count_r <= pass_count_r + 1'b1;
@@ -373,7 +373,7 @@ module vdf_issue_formal
                       (!shadow_valid_r[0] ||
                        dut.head_entry_r == dut.iq_entry_r[dut.rd_ptr_r]) &&
                       (!dut.bid_busy_r || (dut.head_valid_r && dut.head_multi &&
-                                           dut.bid_step_r <= dut.head_bid_last));
+                                           dut.bid_step_r <= dut.head_entry_r.bid_last));
 
   // the entry at position p issues at the latest when every entry ahead of it has, one cycle
   // later for the head registers to load, plus one head bound
@@ -407,8 +407,6 @@ module vdf_issue_formal
   localparam int BORROW_OUT = 1 + MUL_LAT_D64;
   localparam int REFUSE_MAX = MUL_OUT_TOP - BORROW_OUT - 1;
   localparam int COUNT_MAX = HORIZON - RND_LAT_D64 - 1;
-  // the pipe field sits above the converter step and enable bits of a queue entry
-  localparam int ENTRY_PIPE_LSB = 3;
 
   logic [SINCE_W-1:0] since_issue_r;
   logic [HORIZON-1:0] drained;
@@ -445,9 +443,9 @@ module vdf_issue_formal
   endfunction
 
   always_comb begin
-    pipe_legal = !head_valid || pipe_built(dut.head_pipe);
+    pipe_legal = !head_valid || pipe_built(dut.head_entry_r.pipe);
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      if (dut.iq_valid_r[i] && !pipe_built(dut.iq_entry_r[i][ENTRY_PIPE_LSB+:3])) begin
+      if (dut.iq_valid_r[i] && !pipe_built(dut.iq_entry_r[i].pipe)) begin
         pipe_legal = 1'b0;
       end
     end
@@ -577,7 +575,7 @@ module vdf_issue_formal
     if (!init_r && i_rst_n) begin
       c_full : cover (shadow_count == COUNT_W'(IQ_DEPTH));
       c_flush_issue : cover (alloc_valid && i_flush_valid && keep_count == COUNT_W'(1));
-      c_bid_issue : cover (alloc_valid && dut.bid_busy_r && dut.head_bid_last == 2'd2);
+      c_bid_issue : cover (alloc_valid && dut.bid_busy_r && dut.head_entry_r.bid_last == 2'd2);
       c_div_grant : cover (div_grant && elem_busy);
       c_late_stall : cover (dut.late_stall && head_valid && env_ok);
 `ifdef ISSUE_HEAD_CHECK
