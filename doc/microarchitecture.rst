@@ -118,6 +118,8 @@ vdf_issue
 
 The issue queue (IQ) holds 8 operations in program order. ``o_op_ready`` is registered and is high when the IQ can take an operation in the cycle. An operation dispatched in a flush cycle is dropped when its tag is younger than the flush tag, and a flush drops every younger IQ entry.
 
+Each entry is an ``iq_entry_t`` of ``vdf_pkg``, decoded at dispatch. Besides the fields of the operation it holds the sources the operation reads, its result kind and pipe, and for a decimal128 BID operation the index of the last source the shared converter takes (``bid_last``). An illegal operation is held with no sources, kind none and the add pipe.
+
 The head issues when all of these hold:
 
 * every source in ``op_sources`` is ready (see Operand select)
@@ -128,7 +130,7 @@ The head issues when all of these hold:
 
 Issue allocates the CB entry in the same cycle (``o_alloc_*``, with the index ``i_cb_tail`` recorded in ``ctl.cb_idx``) and registers the operation towards vdf_unpack.
 
-An undefined opcode, format or rounding encoding, a status write whose new rounding-mode field is above 4, and an operation of a pipe that is not built complete as an illegal operation. It reads no source, passes through vdf_add in the decimal64 timing class, and allocates a CB entry of kind none that writes nothing and always traps.
+An undefined opcode, format or rounding encoding, and a status write whose new rounding-mode field is above 4, complete as an illegal operation. It reads no source, passes through vdf_add in the decimal64 timing class, and allocates a CB entry of kind none that writes nothing and always traps.
 
 The dynamic rounding direction is replaced at issue by the status-register field. A status read carries the status register in ``ctl.imm``.
 
@@ -164,8 +166,6 @@ The table books, for each future cycle up to ``RSV_HORIZON``, the round entry, t
      - entry c+1 and exit c+1+RL for a grant in cycle c
    * - borrowed pass
      - array input c+1 and multiplier exit c+9 for a grant in cycle c
-
-The parameter ``PIPES`` of vdf_issue names the pipes that are built, one bit per ``pipe_e`` value. An operation of a missing pipe is illegal.
 
 An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply at the IQ head. A late result whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet, so the wait is bounded by the reservation horizon.
 

@@ -1,8 +1,6 @@
 module vdf_issue
   import vdf_pkg::*;
-#(
-    parameter logic [4:0] PIPES = PIPES_BUILT
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -133,8 +131,7 @@ module vdf_issue
 
   always_comb begin
     in_illegal = !op_legal(i_op_opcode) || !fmt_legal(i_op_format) || !rmode_legal(i_op_round) ||
-        (in_op == OP_SR_WRITE && i_op_int[SR_RMODE_LSB+:RND_W] > RND_W'(RM_ZERO)) ||
-        !PIPES[op_pipe(in_op)];
+        (in_op == OP_SR_WRITE && i_op_int[SR_RMODE_LSB+:RND_W] > RND_W'(RM_ZERO));
     in_used = in_illegal ? '0 : op_sources(in_op);
     in_wide_bid = !in_illegal && i_op_format[1] && i_op_format[0] && in_used != '0;
     in_int_bid = !in_illegal && (in_op == OP_CVT_FROM_S64 || in_op == OP_CVT_FROM_U64);

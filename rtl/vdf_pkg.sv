@@ -55,9 +55,6 @@ package vdf_pkg;
   localparam int ELEM_LAT_D128 = 100;
   /* verilator lint_on UNUSEDPARAM */
 
-  // pipes present, one bit per pipe_e value; operations of the others complete as illegal
-  localparam logic [4:0] PIPES_BUILT = 5'b11111;
-
   // decimal128 BID source select of the shared converter
   localparam int BID_SEL_W = 2;
 

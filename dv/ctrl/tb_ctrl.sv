@@ -5,7 +5,6 @@ module tb_ctrl;
   import "DPI-C" function void ctrl_exit(input int code);
 
   localparam int CB_ENTRIES = 16;
-  localparam logic [4:0] ALL_PIPES = 5'b11111;
   localparam int WATCHDOG = 3000;
   localparam int OP_CAPACITY = IQ_DEPTH + CB_ENTRIES;
 
@@ -96,9 +95,7 @@ module tb_ctrl;
   logic                    borrow_req;
   logic                    borrow_grant;
 
-  vdf_issue #(
-      .PIPES(ALL_PIPES)
-  ) u_issue (
+  vdf_issue u_issue (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_op_valid      (op_valid),

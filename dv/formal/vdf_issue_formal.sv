@@ -1,7 +1,6 @@
 module vdf_issue_formal
   import vdf_pkg::*;
 #(
-    parameter logic [4:0] PIPES      = PIPES_BUILT,
     parameter int         ENV_WAIT   = 2,
     parameter int         UNIT_WAIT  = PIPE_BASE + ELEM_LAT_D128,
     parameter int         PASS_MAX   = 3,
@@ -88,9 +87,7 @@ module vdf_issue_formal
   logic         [        1:0] iss_bid_sel;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  vdf_issue #(
-      .PIPES(PIPES)
-  ) dut (
+  vdf_issue dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_op_valid      (i_op_valid),
@@ -430,22 +427,15 @@ module vdf_issue_formal
     end
   end
 
-  // every queued operation targets a built pipe, as an illegal one goes down the add pipe
-  function automatic logic pipe_built(logic [2:0] pipe);
-    case (pipe)
-      PIPE_ADD:  return 1'b1;
-      PIPE_MUL:  return PIPES[PIPE_MUL];
-      PIPE_DIV:  return PIPES[PIPE_DIV];
-      PIPE_ELEM: return PIPES[PIPE_ELEM];
-      PIPE_CVT:  return PIPES[PIPE_CVT];
-      default:   return 1'b0;
-    endcase
+  // every queued operation names a pipe, as an illegal one goes down the add pipe
+  function automatic logic pipe_known(pipe_e pipe);
+    return pipe inside {PIPE_ADD, PIPE_MUL, PIPE_DIV, PIPE_ELEM, PIPE_CVT};
   endfunction
 
   always_comb begin
-    pipe_legal = !head_valid || pipe_built(dut.head_entry_r.pipe);
+    pipe_legal = !head_valid || pipe_known(dut.head_entry_r.pipe);
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      if (dut.iq_valid_r[i] && !pipe_built(dut.iq_entry_r[i].pipe)) begin
+      if (dut.iq_valid_r[i] && !pipe_known(dut.iq_entry_r[i].pipe)) begin
         pipe_legal = 1'b0;
       end
     end

@@ -1,8 +1,6 @@
-module vdf_issue_formal_tb
+module vdf_issue_formal_tb;
+
   import vdf_pkg::*;
-#(
-    parameter logic [4:0] PIPES = PIPES_BUILT
-);
 
   localparam int CYCLES = 20000;
   localparam int ENV_WAIT = 2;
@@ -51,7 +49,6 @@ module vdf_issue_formal_tb
   logic               lazy = 1'b0;
 
   vdf_issue_formal #(
-      .PIPES    (PIPES),
       .ENV_WAIT (ENV_WAIT),
       .UNIT_WAIT(UNIT_WAIT),
       .PASS_MAX (PASS_MAX)
@@ -245,8 +242,7 @@ module vdf_issue_formal_tb
         accepted, issued, flushes, late_grants, borrows);
     $display("vdf_issue_formal_tb: longest head wait %0d, oldest issue %0d cycles after dispatch",
              max_head_wait, max_age);
-    if (issued < CYCLES / 4 || flushes == 0 ||
-        (PIPES[PIPE_DIV] && PIPES[PIPE_ELEM] && (late_grants == 0 || borrows == 0))) begin
+    if (issued < CYCLES / 4 || flushes == 0 || late_grants == 0 || borrows == 0) begin
       $fatal(1, "vdf_issue_formal_tb: stimulus too thin");
     end
     $display("vdf_issue_formal_tb: PASS");

@@ -550,7 +550,6 @@ class vdf_core;
     int unsigned cause;
     int unsigned writes_reg;
     int unsigned new_status_valid;
-    bit built = PIPES_BUILT[op_pipe(opcode_e'(ins.opcode))];
 
     ins.operands_known = 1'b1;
     ins.status_in = spec.status;
@@ -562,17 +561,6 @@ class vdf_core;
                    ins.operand[1], ins.operand[2], ins.int_operand, spec.status, result, int_result,
                    flags, trap, cause, writes_reg, new_status_valid, new_status);
     ins.illegal = cause == 32'(CAUSE_ILLEGAL);
-    if (op_legal(ins.opcode) && fmt_legal(ins.format) && rmode_legal(ins.rounding) && !built) begin
-      // operations of pipes that are not built yet complete as illegal operations
-      ins.illegal = 1'b1;
-      result = '0;
-      int_result = '0;
-      flags = 0;
-      trap = 1;
-      cause = 32'(CAUSE_ILLEGAL);
-      writes_reg = 0;
-      new_status_valid = 0;
-    end
     if (ins.illegal) ins.operands_known = 1'b1;
     ins.result = result;
     ins.int_result = int_result;

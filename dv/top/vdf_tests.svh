@@ -873,12 +873,8 @@ class vdf_tests;
     measure_latency(OP_COPY, FMT_D128_BID, ADD_LAT_D128, 12, "decimal128 BID copy (one source)");
     measure_latency(OP_SR_READ, FMT_D64_DPD, 0, 10, "status read");
     measure_latency(6'h3f, FMT_D64_DPD, 0, 10, "illegal operation");
-    if (PIPES_BUILT[PIPE_MUL]) begin
-      measure_latency(OP_MUL, FMT_D64_DPD, 0, 14, "decimal64 DPD multiply");
-      measure_latency(OP_MUL, FMT_D128_DPD, 0, 17, "decimal128 DPD multiply");
-    end else begin
-      $display("measure: multiply and FMA latency not run, the multiplier is not built");
-    end
+    measure_latency(OP_MUL, FMT_D64_DPD, 0, 14, "decimal64 DPD multiply");
+    measure_latency(OP_MUL, FMT_D128_DPD, 0, 17, "decimal128 DPD multiply");
   endtask
 
   // independent decimal64 operations on the operation lane beside independent loads
@@ -924,9 +920,7 @@ class vdf_tests;
   task test_throughput();
     settle();
     measure_stream(OP_ADD, "sustained decimal64 add");
-    if (PIPES_BUILT[PIPE_MUL]) measure_stream(OP_FMA, "sustained decimal64 FMA");
-    else
-      $display("measure: sustained decimal64 FMA throughput not run, the multiplier is not built");
+    measure_stream(OP_FMA, "sustained decimal64 FMA");
   endtask
 
   `include "vdf_tests_mul.svh"

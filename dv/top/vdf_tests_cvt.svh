@@ -65,12 +65,6 @@
     endcase
   endtask
 
-  function bit cvt_built();
-    if (PIPES_BUILT[PIPE_CVT]) return 1'b1;
-    core.fail("vdf_cvt is not built in this testbench, set bit 4 of VDF_PIPES_BUILT");
-    return 1'b0;
-  endfunction
-
   function void sample_cvt(longint at);
     if (!vif.rst_n) return;
     if (vif.cvt_in_valid) begin
@@ -541,7 +535,6 @@
   task test_cvt_random();
     int reps = size > 0 ? size : 6;
     int entries_before;
-    if (!cvt_built()) return;
     fork
       watch_cvt();
     join_none
@@ -681,7 +674,6 @@
 
   task test_cvt_data_exc();
     int count = size > 0 ? size : 6;
-    if (!cvt_built()) return;
     fork
       watch_cvt();
     join_none
@@ -713,7 +705,6 @@
   endfunction
 
   task test_cvt_latency();
-    if (!cvt_built()) return;
     fork
       watch_cvt();
     join_none

@@ -49,12 +49,6 @@
     endcase
   endtask
 
-  function bit div_built();
-    if (PIPES_BUILT[PIPE_DIV]) return 1'b1;
-    core.fail("vdf_div is not built in this testbench, set bit 2 of VDF_PIPES_BUILT");
-    return 1'b0;
-  endfunction
-
   function void log_div(longint at, int kind, tag_t tag);
     div_event_t entry;
     if (!div_logging) return;
@@ -554,7 +548,6 @@
   task test_div_random();
     int count = size > 0 ? size : 6000;
     int entries_before;
-    if (!div_built()) return;
     fork
       watch_div();
     join_none
@@ -839,7 +832,6 @@
   endtask
 
   task test_div_latency();
-    if (!div_built()) return;
     fork
       watch_div();
     join_none
@@ -1035,7 +1027,6 @@
     int dropped = 0;
     int kept = 0;
     int waited = 0;
-    if (!div_built()) return;
     fork
       watch_div();
     join_none

@@ -50,12 +50,6 @@
   bit     elem_req_last;
   bit     div_req_last;
 
-  function bit elem_built();
-    if (PIPES_BUILT[PIPE_ELEM]) return 1'b1;
-    core.fail("the elementary pipe is not built, so its operations complete as illegal");
-    return 1'b0;
-  endfunction
-
   static function coef_t elem_bcd(logic [127:0] value);
     coef_t bcd = '0;
     for (int i = 0; i < DIGITS; i++) begin
@@ -209,7 +203,6 @@
     core.flush_permille = 0;
     core.elem_collect   = 1'b1;
     settle();
-    if (!elem_built()) return;
     for (int f = 0; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
       for (int threshold = 0; threshold < 4; threshold++) begin
@@ -245,7 +238,6 @@
     core.flush_permille = 0;
     core.elem_collect   = 1'b1;
     settle();
-    if (!elem_built()) return;
     for (int f = 0; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
       int p = vdf_stimulus::precision(fmt);
@@ -337,7 +329,6 @@
     calm();
     core.elem_collect = 1'b1;
     settle();
-    if (!elem_built()) return;
     for (int f = 0; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
       int p = vdf_stimulus::precision(fmt);
@@ -416,7 +407,6 @@
     core.flush_permille = 0;
     core.elem_collect   = 1'b1;
     settle();
-    if (!elem_built()) return;
     for (int f = 2; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
 
@@ -492,7 +482,6 @@
     lively();
     core.flush_permille = 5;
     settle();
-    if (!elem_built()) return;
     for (int n = 0; n < count; n++) begin
       int pick = $urandom_range(99);
       if (n % 400 == 0) begin
@@ -561,7 +550,6 @@
     calm();
     core.elem_collect = 1'b1;
     settle();
-    if (!elem_built()) return;
     for (int f = 0; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
       int last = fmt[1] ? ELEM_LAT_D128 + 12 : ELEM_LAT_D64 + 10;
@@ -669,7 +657,6 @@
     calm();
     core.load_latency_max = 1;
     settle();
-    if (!elem_built()) return;
     for (int f = 0; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
       int unit_limit = fmt[1] ? ELEM_LAT_D128 : ELEM_LAT_D64;
@@ -728,11 +715,6 @@
     int trials = 0;
     calm();
     settle();
-    if (!elem_built()) return;
-    if (!PIPES_BUILT[PIPE_DIV]) begin
-      core.fail("the divider is not built, so no divide result can meet an elementary one");
-      return;
-    end
     for (int f = 0; f < 4; f++) begin
       logic [FMT_W-1:0] fmt = FMT_W'(f);
       int p = vdf_stimulus::precision(fmt);
@@ -809,7 +791,6 @@
     calm();
     core.elem_collect = 1'b1;
     settle();
-    if (!elem_built()) return;
     while (!core.hung && (more || core.busy())) begin
       while (more && core.upcoming.size() < 12) begin
         int opcode;

@@ -23,12 +23,6 @@
     endcase
   endtask
 
-  function bit multiplier_built();
-    if (PIPES_BUILT[PIPE_MUL]) return 1'b1;
-    core.fail("the multiplier is not built in this testbench, so the test cannot run");
-    return 1'b0;
-  endfunction
-
   static function bit is_mul_op(vdf_instr ins);
     return ins.lane == LANE_OP && (ins.opcode == OP_MUL || ins.opcode == OP_FMA);
   endfunction
@@ -316,7 +310,6 @@
     bit enables_on = 1'b0;
     logic [FMT_W-1:0] fmt = FMT_D64_DPD;
     int target = 0;
-    if (!multiplier_built()) return;
     settle();
     mul_flush_sweep();
     lively();
@@ -455,7 +448,6 @@
   endtask
 
   task test_fma_cancel();
-    if (!multiplier_built()) return;
     calm();
     settle();
     for (int f = 0; f < 4; f++)
@@ -611,7 +603,6 @@
   endtask
 
   task test_fma_noncanon();
-    if (!multiplier_built()) return;
     calm();
     settle();
     for (int f = 0; f < 4; f++)
@@ -726,7 +717,6 @@
   endfunction
 
   task test_mul_range();
-    if (!multiplier_built()) return;
     lively();
     core.flush_permille = 0;
     core.commit_delay_max = 3;
@@ -796,7 +786,6 @@
   endtask
 
   task test_mul_latency();
-    if (!multiplier_built()) return;
     calm();
     core.load_latency_max = 1;
     settle();
@@ -863,7 +852,6 @@
   endtask
 
   task test_mul_throughput();
-    if (!multiplier_built()) return;
     settle();
     measure_mix(0, 13, "independent decimal64 FMA");
     measure_mix(1, 13, "decimal64 F F F F A pattern");
