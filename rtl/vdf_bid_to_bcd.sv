@@ -9,13 +9,16 @@ module vdf_bid_to_bcd #(
     output logic [4*NUM_DIGITS-1:0] o_bcd
 );
 
-  // Stage 1 adds, for every decimal position, the BCD digits of 2^k over the set bits k (a
-  // tree of small binary counters with no carry between positions) and splits each column sum
-  // into units and tens. Stage 2 folds the tens upward twice, which is local, and ends in one
+  // Stage 1 adds, for every decimal position, the BCD digits of 2^k over the set bits k, with no
+  // carry between positions. Stage 2 brings each position back to one digit and ends in one
   // NUM_DIGITS-wide decimal carry chain.
   localparam int SUM_W = $clog2(9 * BIN_W + 2);
-  localparam int TENS_W = SUM_W - 3;
-  localparam int MID_W = TENS_W + 1;
+  localparam int HIGH_W = SUM_W - 5;
+
+  // the BCD of 32 times the high part must stay below 1,000
+  if (SUM_W > 10) begin : g_width_check
+    $error("column sums wider than 10 bits need a larger high table");
+  end
 
   typedef logic [BIN_W-1:0][4*NUM_DIGITS-1:0] weight_t;
 
@@ -40,57 +43,84 @@ module vdf_bid_to_bcd #(
 
   localparam weight_t WEIGHTS = pow2_weights();
 
-  // column sums, then the first fold
-  logic [NUM_DIGITS-1:0][SUM_W-1:0] column_sum;
-  logic [NUM_DIGITS-1:0][TENS_W-1:0] tens_first;
-  logic [NUM_DIGITS-1:0][3:0] units_first;
+  // BCD of 32 times a high part, and of a low part
+  typedef logic [2**HIGH_W-1:0][11:0] high_table_t;
+  typedef logic [31:0][5:0] low_table_t;
 
-  // x * 205 >> 11 is the integer part of x / 10 for every x up to 1,028
+  function automatic high_table_t high_digits();
+    high_table_t table_value;
+    for (int v = 0; v < 2 ** HIGH_W; v++) begin
+      table_value[v] = {4'((32 * v) / 100), 4'((32 * v) / 10 % 10), 4'(32 * v % 10)};
+    end
+    return table_value;
+  endfunction
+
+  function automatic low_table_t low_digits();
+    low_table_t table_value;
+    for (int v = 0; v < 32; v++) begin
+      table_value[v] = {2'(v / 10), 4'(v % 10)};
+    end
+    return table_value;
+  endfunction
+
+  localparam high_table_t HIGH_TABLE = high_digits();
+  localparam low_table_t LOW_TABLE = low_digits();
+
+  // column sums
+  logic [NUM_DIGITS-1:0][SUM_W-1:0] column_sum;
+
   always_comb begin
     for (int d = 0; d < NUM_DIGITS; d++) begin
       column_sum[d] = (d == 0) ? SUM_W'(i_plus_one) : '0;
       for (int k = 0; k < BIN_W; k++) begin
         column_sum[d] = column_sum[d] + SUM_W'(WEIGHTS[k][4*d+:4] & {4{i_bin[k]}});
       end
-      tens_first[d]  = TENS_W'(((SUM_W + 8)'(column_sum[d]) * (SUM_W + 8)'(205)) >> 11);
-      units_first[d] = 4'(column_sum[d] - SUM_W'(tens_first[d]) * SUM_W'(10));
     end
   end
 
-  logic [NUM_DIGITS-1:0][TENS_W-1:0] tens_first_r;
-  logic [NUM_DIGITS-1:0][3:0] units_first_r;
+  logic [NUM_DIGITS-1:0][SUM_W-1:0] column_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      tens_first_r  <= tens_first;
-      units_first_r <= units_first;
+      column_sum_r <= column_sum;
     end
   end
 
-  // two more folds bring every position to at most 11
-  logic [NUM_DIGITS-1:0][MID_W-1:0] mid_sum;
-  logic [NUM_DIGITS-1:0][3:0] tens_second;
-  logic [NUM_DIGITS-1:0][3:0] units_second;
-  logic [NUM_DIGITS-1:0][4:0] low_sum;
-  logic [NUM_DIGITS-1:0][1:0] tens_third;
-  logic [NUM_DIGITS-1:0][3:0] units_third;
+  // Each column sum is split at bit 5 and both halves are read in BCD from small tables, so
+  // that every position adds at most 39 before the one remaining fold.
+  logic [NUM_DIGITS-1:0][HIGH_W-1:0] high_part;
+  logic [NUM_DIGITS-1:0][4:0] low_part;
+  logic [NUM_DIGITS-1:0][11:0] high_bcd;
+  logic [NUM_DIGITS-1:0][5:0] low_bcd;
+  logic [NUM_DIGITS-1:0][5:0] position_sum;
+  logic [NUM_DIGITS-1:0][1:0] position_tens;
+  logic [NUM_DIGITS-1:0][3:0] position_units;
   logic [NUM_DIGITS-1:0][3:0] digit_sum;
 
   always_comb begin
     for (int d = 0; d < NUM_DIGITS; d++) begin
-      mid_sum[d] = MID_W'(units_first_r[d]) + ((d == 0) ? '0 : MID_W'(tens_first_r[d-1]));
-      tens_second[d] = 4'(((MID_W + 8)'(mid_sum[d]) * (MID_W + 8)'(205)) >> 11);
-      units_second[d] = 4'(mid_sum[d] - MID_W'(tens_second[d]) * MID_W'(10));
+      high_part[d] = HIGH_W'(column_sum_r[d] >> 5);
+      low_part[d]  = column_sum_r[d][4:0];
+      high_bcd[d]  = HIGH_TABLE[high_part[d]];
+      low_bcd[d]   = LOW_TABLE[low_part[d]];
     end
 
     for (int d = 0; d < NUM_DIGITS; d++) begin
-      low_sum[d] = 5'(units_second[d]) + ((d == 0) ? 5'd0 : 5'(tens_second[d-1]));
-      tens_third[d] = (low_sum[d] >= 5'd20) ? 2'd2 : (low_sum[d] >= 5'd10) ? 2'd1 : 2'd0;
-      units_third[d] = 4'(low_sum[d] - 5'(tens_third[d]) * 5'd10);
+      position_sum[d] = 6'(high_bcd[d][3:0]) + 6'(low_bcd[d][3:0]);
+      if (d >= 1) begin
+        position_sum[d] = position_sum[d] + 6'(high_bcd[d-1][7:4]) + 6'(low_bcd[d-1][5:4]);
+      end
+      if (d >= 2) begin
+        position_sum[d] = position_sum[d] + 6'(high_bcd[d-2][11:8]);
+      end
+      position_tens[d] = (position_sum[d] >= 6'd30) ? 2'd3 :
+                         (position_sum[d] >= 6'd20) ? 2'd2 :
+                         (position_sum[d] >= 6'd10) ? 2'd1 : 2'd0;
+      position_units[d] = 4'(position_sum[d] - 6'(position_tens[d]) * 6'd10);
     end
 
     for (int d = 0; d < NUM_DIGITS; d++) begin
-      digit_sum[d] = units_third[d] + ((d == 0) ? 4'd0 : 4'(tens_third[d-1]));
+      digit_sum[d] = position_units[d] + ((d == 0) ? 4'd0 : 4'(position_tens[d-1]));
     end
   end
 

@@ -9,6 +9,7 @@ rtl/vdf_issue.sv
 rtl/vdf_dpd_decode.sv
 rtl/vdf_bid_to_bcd.sv
 rtl/vdf_unpack_lane.sv
+rtl/vdf_unpack_convert.sv
 rtl/vdf_unpack.sv
 rtl/vdf_bcd_add.sv
 rtl/vdf_align.sv

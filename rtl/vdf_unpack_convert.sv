@@ -1,0 +1,109 @@
+module vdf_unpack_convert
+  import vdf_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_bid_en,
+    input  logic    [BID_SEL_W-1:0] i_bid_sel,
+    input  data_t   [  NUM_SRC-1:0] i_opnd,
+    input  opcode_e                 i_op,
+    input  int_t                    i_imm,
+    input  logic                    i_load,
+    input  logic    [  NUM_SRC-1:0] i_wide,
+    output coef_t   [  NUM_SRC-1:0] o_coef
+);
+
+  function automatic logic [BID_COEF_W_D128-1:0] bid128_binary(logic [4:0] combination,
+                                                               logic [112:0] low);
+    if (combination == 5'b11111) return BID_COEF_W_D128'(low[109:0]);
+    else return low;
+  endfunction
+
+  // source select
+  logic [                4:0] combination;
+  logic [BID_COEF_W_D128-1:0] low;
+  logic                       integer_op;
+  logic                       negative;
+  int_t                       integer_bits;
+  logic [BID_COEF_W_D128-1:0] binary;
+
+  always_comb begin
+    case (i_bid_sel)
+      2'd1:    {combination, low} = {i_opnd[1][126:122], i_opnd[1][112:0]};
+      2'd2:    {combination, low} = {i_opnd[2][126:122], i_opnd[2][112:0]};
+      default: {combination, low} = {i_opnd[0][126:122], i_opnd[0][112:0]};
+    endcase
+    integer_op = i_op == OP_CVT_FROM_S64 || i_op == OP_CVT_FROM_U64;
+    negative = i_op == OP_CVT_FROM_S64 && i_imm[INT_W-1];
+
+    // A negative integer is converted as its complement with one added in the units column,
+    // which keeps a 64-bit negate off the converter input.
+    integer_bits = negative ? ~i_imm : i_imm;
+    if (integer_op) begin
+      binary = BID_COEF_W_D128'(integer_bits);
+    end else begin
+      binary = bid128_binary(combination, low);
+    end
+  end
+
+  // converter
+  coef_t                 converted;
+  logic                  converted_valid_r;
+  logic  [BID_SEL_W-1:0] converted_sel_r;
+
+  vdf_bid_to_bcd #(
+      .BIN_W     (BID_COEF_W_D128),
+      .NUM_DIGITS(DIGITS)
+  ) u_convert (
+      .i_clk     (i_clk),
+      .i_en      (i_bid_en),
+      .i_bin     (binary),
+      .i_plus_one(negative),
+      .o_bcd     (converted)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) converted_valid_r <= 1'b0;
+    else converted_valid_r <= i_bid_en;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bid_en) converted_sel_r <= i_bid_sel;
+  end
+
+  // Earlier sources of a multi-cycle decimal128 BID operation wait here until its last cycle.
+  coef_t [NUM_SRC-1:0] held_r;
+  coef_t [NUM_SRC-1:0] source_coef;
+
+  always_comb begin
+    for (int k = 0; k < NUM_SRC; k++) begin
+      source_coef[k] = (converted_valid_r && converted_sel_r == BID_SEL_W'(k)) ? converted : held_r[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (converted_valid_r && converted_sel_r == BID_SEL_W'(k)) held_r[k] <= converted;
+    end
+  end
+
+  // output coefficients, zero in a lane that decodes its own
+  coef_t [NUM_SRC-1:0] coef_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      for (int k = 0; k < NUM_SRC; k++) begin
+        coef_r[k] <= i_wide[k] ? source_coef[k] : '0;
+      end
+    end
+  end
+
+  assign o_coef = coef_r;
+
+`ifndef SYNTHESIS
+  a_bid_sel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bid_en |-> i_bid_sel < BID_SEL_W'(NUM_SRC));
+`endif
+
+endmodule
