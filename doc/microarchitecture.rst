@@ -172,7 +172,31 @@ An add waits at issue when its arrival cycle is taken, because vdf_add cannot de
 vdf_unpack
 ----------
 
-Three lanes decode sources a, b and c in two stages. DPD declets are decoded by the standard's table, including the 24 non-canonical declets. Decimal64 BID coefficients use a 54-bit converter in each lane, and decimal128 BID coefficients use the shared 113-bit converter, whose earlier results wait in a register for the last cycle of the operation. A BID coefficient above 10^p-1 reads as zero, which in decimal128 covers every coefficient of the form whose combination field starts with 11. A NaN payload above 10^(p-1)-1 reads as zero. For the integer-to-decimal conversions lane a carries the integer operand as a finite value with exponent 0.
+Three lanes decode sources a, b and c in two stages. DPD declets are decoded by the standard's table, including the 24 non-canonical declets. Decimal64 BID coefficients use a 54-bit converter in each lane, and decimal128 BID coefficients and the integer operand use one shared 113-bit converter, whose earlier results wait in a register for the last cycle of the operation. A BID coefficient above 10^p-1 reads as zero, which in decimal128 covers every coefficient of the form whose combination field starts with 11. A NaN payload above 10^(p-1)-1 reads as zero. For the integer-to-decimal conversions lane a carries the integer operand as a finite value with exponent 0.
+
+The unit is built from sub-modules whose outputs come from registers, so that each can be laid out alone under the port budget of the shared SDC.
+
+.. list-table:: vdf_unpack sub-modules
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - vdf_unpack_lane
+     - 3
+     - stage-1 operand register, 54-bit converter, DPD and BID decode, and the output register of the decoded operand
+   * - vdf_unpack_convert
+     - 1
+     - source select, 113-bit converter, held coefficients, and the output register of the coefficient of every lane that takes it from this converter
+   * - vdf_unpack
+     - 1
+     - valid and control registers of both stages, the raw operands for vdf_cvt, and the merge of the coefficient registers
+
+A lane that takes its coefficient from the shared converter reports it on ``o_wide`` and leaves its own coefficient at zero, and vdf_unpack_convert loads zero for every other lane. The output coefficient is the OR of the two registers, which an assertion checks never overlap.
+
+Every converter (vdf_bid_to_bcd) takes two cycles. In the first, each set bit k adds the BCD digits of 2^k into a binary sum for every decimal position, with no carry between positions, and the sums are registered. In the second, each sum is split at bit 5, and both parts are read in BCD from 32-entry tables (32 times the high part, and the low part). The digits that fall on each position add up to at most 39, one fold by ten leaves each position at most 12, and a decimal carry chain across the full width gives the result.
+
+The select of the shared converter and the operand it picks come from the input ports, with the last source in the same cycle as the operation, so they cannot be registered in front of the converter without a third cycle. The first cycle therefore holds only the select and the column sums, and every fold is in the second.
 
 vdf_add and the holding line
 ----------------------------
