@@ -123,15 +123,15 @@ module vdf_unpack
     return 1'b1;
   endfunction
 
-  logic               in_integer;
-  logic [NUM_SRC-1:0] in_reads;
-  logic [NUM_SRC-1:0] s1_reads;
-  logic [NUM_SRC-1:0] s1_from_held;
-  logic               converted_r;
-  logic [        1:0] converted_sel_r;
-  logic [NUM_SRC-1:0] held_fresh_r;
-  logic               out_integer;
-  logic [NUM_SRC-1:0] out_reads;
+  logic                 in_integer;
+  logic [  NUM_SRC-1:0] in_reads;
+  logic [  NUM_SRC-1:0] s1_reads;
+  logic [  NUM_SRC-1:0] s1_from_held;
+  logic                 converted_r;
+  logic [BID_SEL_W-1:0] converted_sel_r;
+  logic [  NUM_SRC-1:0] held_fresh_r;
+  logic                 out_integer;
+  logic [  NUM_SRC-1:0] out_reads;
 
   always_comb begin
     in_integer  = integer_op(i_ctl.op) && !i_ctl.illegal;

@@ -16,7 +16,6 @@ module vdf_unpack_lane
 );
 
   localparam int BID64_W = 54;
-
   localparam int NUM_DECLETS = (DIGITS - 1) / 3;
   localparam int NUM_DECLETS_D64 = (DIGITS_D64 - 1) / 3;
   localparam int BIASED_W = 14;
