@@ -1011,7 +1011,6 @@
     calm();
     core.elem_collect = 1'b1;
     settle();
-    if (!elem_built() || !multiplier_built()) return;
     foreach (contention_unit_worst[b, f, e]) begin
       contention_unit_worst[b][f][e] = -1;
       contention_unit_best[b][f][e] = 1 << 30;
