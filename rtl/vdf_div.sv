@@ -213,31 +213,59 @@ module vdf_div
     end
   end
 
-  // operand registers
-  coef_t            a_coef_r;
-  exp_t             a_exp_r;
-  logic  [LZ_W-1:0] a_lz_r;
-  coef_t            b_coef_r;
-  exp_t             b_exp_r;
-  logic  [LZ_W-1:0] b_lz_r;
+  // operand registers, with the coefficients held in the residual and base registers
+  exp_t            a_exp_r;
+  logic [LZ_W-1:0] a_lz_r;
+  exp_t            b_exp_r;
+  logic [LZ_W-1:0] b_lz_r;
 
   always_ff @(posedge i_clk) begin
     if (start) begin
       ctl_r <= i_upk.ctl;
       op_sqrt_r <= op_sqrt;
       op_rem_r <= op_rem;
-      a_coef_r <= a.coef;
       a_exp_r <= a.exp;
       a_lz_r <= lead_zeros(a.coef);
-      b_coef_r <= b.coef;
       b_exp_r <= b.exp;
       b_lz_r <= lead_zeros(b.coef);
     end
   end
 
+  // iteration state
+  frame_t                       residual_r;
+  work_t                        base_r;
+  frame_t                       quotient_minus_r;
+  pointer_t                     pointer_r;
+  thresholds_t                  thresholds_r;
+  count_t                       count_r;
+  logic        [    ROOT_W-1:0] root_r;
+  logic        [ROOT_TOP_W-1:0] root_top_r;
+  logic                         last_odd_r;
+  logic        [           6:0] twice_top_r;
+  logic                         rem_negative_r;
+  logic                         rem_odd_r;
+
+  // result fields, with the coefficient register holding Q during the recurrence
+  cls_e                         res_cls_r;
+  logic                         res_sign_r;
+  rcoef_t                       res_coef_r;
+  logic                         res_sticky_r;
+  exp_t                         res_exp_r;
+  exp_t                         res_pref_r;
+  flags_t                       res_flags_r;
+
+  // The divisor is normalized on arrival and the dividend in the next cycle, so that the two
+  // share one shifter.
+  coef_t                        shift_in;
+  logic        [      LZ_W-1:0] shift_digits;
+  coef_t                        shift_out;
+  coef_t                        a_coef;
+
+  assign shift_in = state_r == ST_IDLE ? b.coef : a_coef;
+  assign shift_digits = state_r == ST_IDLE ? lead_zeros(b.coef) : a_lz_r;
+  assign shift_out = shift_in << (4 * shift_digits);
+
   // normalization
-  coef_t     x_norm;
-  coef_t     d_norm;
   wide_exp_t x_lead_exp;
   wide_exp_t d_lead_exp;
   wide_exp_t lead_diff;
@@ -247,8 +275,7 @@ module vdf_div
   exp_t      norm_exp;
   frame_t    norm_frame;
 
-  assign x_norm = a_coef_r << (4 * a_lz_r);
-  assign d_norm = b_coef_r << (4 * b_lz_r);
+  assign a_coef = residual_r[COEF_W-1:0];
   assign x_lead_exp = WIDE_EXP_W'(a_exp_r) + WIDE_EXP_W'(DIGITS - 1) - WIDE_EXP_W'(a_lz_r);
   assign d_lead_exp = WIDE_EXP_W'(b_exp_r) + WIDE_EXP_W'(DIGITS - 1) - WIDE_EXP_W'(b_lz_r);
   assign lead_diff = x_lead_exp - d_lead_exp;
@@ -259,101 +286,114 @@ module vdf_div
     if (op_sqrt_r) begin
       norm_count = ctl_r.d128 ? count_t'(ROOT_STEPS_D128) : count_t'(ROOT_STEPS_D64);
       norm_exp   = exp_t'(x_lead_exp >>> 1) - (ctl_r.d128 ? exp_t'(DIGITS) : exp_t'(DIGITS_D64));
-      norm_frame = root_odd ? {x_norm, 8'h00} : {4'h0, x_norm, 4'h0};
+      norm_frame = root_odd ? {shift_out, 8'h00} : {4'h0, shift_out, 4'h0};
     end else if (op_rem_r) begin
       norm_count = count_t'(lead_diff + wide_exp_t'(1));
       norm_exp = exp_t'(d_lead_exp) - exp_t'(UNIT_INDEX) +
           (ctl_r.d128 ? '0 : exp_t'(REM_SHIFT_D64));
-      norm_frame = {8'h00, x_norm};
+      norm_frame = {8'h00, shift_out};
     end else begin
       norm_count = ctl_r.d128 ? count_t'(DIV_DIGITS_D128) : count_t'(DIV_DIGITS_D64);
       norm_exp = exp_t'(lead_diff) -
           (ctl_r.d128 ? exp_t'(DIV_DIGITS_D128 - 1) : exp_t'(DIV_DIGITS_D64 - 1));
-      norm_frame = {8'h00, x_norm};
+      norm_frame = {8'h00, shift_out};
     end
   end
 
-  // iteration state
-  frame_t                        x_frame_r;
-  work_t                         divisor_r;
-  frame_t                        residual_r;
-  frame_t                        quotient_r;
-  frame_t                        quotient_minus_r;
-  pointer_t                      pointer_r;
-  thresholds_t                   thresholds_r;
-  count_t                        count_r;
-  logic        [     ROOT_W-1:0] root_r;
-  logic        [ ROOT_TOP_W-1:0] root_top_r;
-  logic                          last_odd_r;
-  frame_t                        rem_value_r;
-  logic                          rem_odd_r;
-
-  // result fields
-  cls_e                          res_cls_r;
-  logic                          res_sign_r;
-  rcoef_t                        res_coef_r;
-  logic                          res_sticky_r;
-  exp_t                          res_exp_r;
-  exp_t                          res_pref_r;
-  flags_t                        res_flags_r;
-
   // selection constants and the root start
-  estimate_t                     divisor_top;
-  logic        [ ROOT_TOP_W-1:0] root_top;
-  logic        [ROOT_REST_W-1:0] root_rest;
-  logic        [     ROOT_W-1:0] root_minus;
-  logic        [           11:0] root_rest_digits;
-  logic        [            7:0] root_digits;
-  logic        [            7:0] root_minus_digits;
-  frame_t                        root_residual;
+  estimate_t                   divisor_top;
+  logic      [ ROOT_TOP_W-1:0] root_top;
+  logic      [ROOT_REST_W-1:0] root_rest;
+  logic      [     ROOT_W-1:0] root_minus;
+  logic      [           11:0] root_rest_digits;
+  logic      [            7:0] root_digits;
+  logic      [            7:0] root_minus_digits;
+  frame_t                      root_residual;
 
-  assign divisor_top = estimate_t'(divisor_r[4*(UNIT_INDEX)+:4]) * estimate_t'(100) +
-      estimate_t'(divisor_r[4*(UNIT_INDEX-1)+:4]) * estimate_t'(10) +
-      estimate_t'(divisor_r[4*(UNIT_INDEX-2)+:4]);
-  assign root_top = ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-1)+:4]) * ROOT_TOP_W'(1000) +
-      ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-2)+:4]) * ROOT_TOP_W'(100) +
-      ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-3)+:4]) * ROOT_TOP_W'(10) +
-      ROOT_TOP_W'(x_frame_r[4*(FRAME_DIGITS-4)+:4]);
+  assign divisor_top = estimate_t'(base_r[4*(UNIT_INDEX)+:4]) * estimate_t'(100) +
+      estimate_t'(base_r[4*(UNIT_INDEX-1)+:4]) * estimate_t'(10) +
+      estimate_t'(base_r[4*(UNIT_INDEX-2)+:4]);
+  assign root_top = ROOT_TOP_W'(residual_r[4*(FRAME_DIGITS-1)+:4]) * ROOT_TOP_W'(1000) +
+      ROOT_TOP_W'(residual_r[4*(FRAME_DIGITS-2)+:4]) * ROOT_TOP_W'(100) +
+      ROOT_TOP_W'(residual_r[4*(FRAME_DIGITS-3)+:4]) * ROOT_TOP_W'(10) +
+      ROOT_TOP_W'(residual_r[4*(FRAME_DIGITS-4)+:4]);
   assign root_rest = ROOT_REST_W'(root_top_r - ROOT_TOP_W'(root_r) * ROOT_TOP_W'(root_r));
   assign root_minus = root_r - 1'b1;
   assign root_rest_digits = small_bcd(root_rest);
   assign root_digits = small_bcd(ROOT_REST_W'(root_r)) [7:0];
   assign root_minus_digits = small_bcd(ROOT_REST_W'(root_minus)) [7:0];
-  assign root_residual = {root_rest_digits, x_frame_r[4*(FRAME_DIGITS-4)-1:0], 4'h0};
+  assign root_residual = {root_rest_digits, residual_r[4*(FRAME_DIGITS-4)-1:0], 4'h0};
 
-  // digit selection
-  logic [          3:0] magnitude;
-  logic                 negative;
-  logic [DIGIT_MAX-1:0] positive_select;
-  logic [DIGIT_MAX-1:0] negative_select;
+  // the setup and root states share the recoding of the residual and the selection constants
+  frame_t      start_residual;
+  thresholds_t start_thresholds;
 
-  vdf_div_select u_select (
-      .i_residual_top   (residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
-      .i_thresholds     (thresholds_r),
-      .o_magnitude      (magnitude),
-      .o_negative       (negative),
-      .o_positive_select(positive_select),
-      .o_negative_select(negative_select)
+  assign start_residual = to_signed_digits(state_r == ST_ROOT ? root_residual : residual_r);
+  assign start_thresholds = make_thresholds(
+      state_r == ST_ROOT ? estimate_t'(root_r) * estimate_t'(20) : divisor_top
   );
 
-  // Multiples are built on the divisor, or on twice the partial root one digit below the Q
-  // frame. Both are registered so that the multiple bank starts from flops.
-  work_t                    base_r;
-  logic   [WORK_DIGITS-1:0] base_pointer_r;
+  // digit selection
+  logic   [3:0] magnitude;
+  logic         negative;
+  steer_t       select_steer;
 
-  // residual step
+  vdf_div_select u_select (
+      .i_residual_top(residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
+      .i_thresholds  (thresholds_r),
+      .o_magnitude   (magnitude),
+      .o_negative    (negative),
+      .o_steer       (select_steer)
+  );
+
+  // The base is the divisor, or twice the partial root one digit below the Q frame, whose new
+  // digit squares sit one column below the Q pointer. In the final state the step forms
+  // 10w -+ 5d for the remainder rounding, which QM holds for the next cycle.
+  steer_t                   steer;
+  logic   [WORK_DIGITS-1:0] base_pointer;
   frame_t                   residual_nxt;
-  logic                     residual_overflow;
+  logic   [            3:0] step_top;
+  logic   [            2:0] step_carry;
+  logic                     final_negative;
+
+  assign base_pointer = op_sqrt_r ? WORK_DIGITS'(pointer_r >> 1) : '0;
+
+  always_comb begin
+    steer = select_steer;
+    if (state_r == ST_FINAL) begin
+      steer = '0;
+      steer.five_subtract = !final_negative;
+      steer.five_add = final_negative;
+    end
+  end
 
   vdf_div_step u_step (
-      .i_residual       (residual_r),
-      .i_shift          (1'b1),
-      .i_base           (base_r),
-      .i_pointer        (base_pointer_r),
-      .i_positive_select(positive_select),
-      .i_negative_select(negative_select),
-      .o_residual       (residual_nxt),
-      .o_overflow       (residual_overflow)
+      .i_residual(residual_r),
+      .i_base    (base_r),
+      .i_pointer (base_pointer),
+      .i_steer   (steer),
+      .o_residual(residual_nxt),
+      .o_top     (step_top),
+      .o_carry   (step_carry)
+  );
+
+  // residual sign, remainder rounding and conversion
+  logic   final_zero;
+  logic   rem_up;
+  frame_t final_remainder;
+
+  vdf_div_final u_final (
+      .i_residual   (residual_r),
+      .i_divisor    (base_r[FRAME_W-1:0]),
+      .i_twice      (quotient_minus_r),
+      .i_twice_top  (twice_top_r[6:3]),
+      .i_twice_carry(twice_top_r[2:0]),
+      .i_negative   (rem_negative_r),
+      .i_odd        (rem_odd_r),
+      .o_negative   (final_negative),
+      .o_zero       (final_zero),
+      .o_round_up   (rem_up),
+      .o_remainder  (final_remainder)
   );
 
   // on-the-fly conversion
@@ -367,9 +407,9 @@ module vdf_div
         quotient_minus_nxt[4*i+:4] = (negative || magnitude == '0) ? 4'd9 - magnitude :
             magnitude - 4'd1;
       end else begin
-        quotient_nxt[4*i+:4] = negative ? quotient_minus_r[4*i+:4] : quotient_r[4*i+:4];
+        quotient_nxt[4*i+:4] = negative ? quotient_minus_r[4*i+:4] : res_coef_r[4*i+:4];
         quotient_minus_nxt[4*i+:4] = (negative || magnitude == '0) ?
-            quotient_minus_r[4*i+:4] : quotient_r[4*i+:4];
+            quotient_minus_r[4*i+:4] : res_coef_r[4*i+:4];
       end
     end
   end
@@ -382,27 +422,9 @@ module vdf_div
       estimate_t'(quotient_nxt[4*(FRAME_DIGITS-3)+:4])) * estimate_t'(2) +
       estimate_t'(quotient_nxt[4*(FRAME_DIGITS-4)+:4] >= 4'd5);
 
-  // final residual and remainder rounding
-  logic   final_negative;
-  logic   final_zero;
   frame_t final_quotient;
-  frame_t final_remainder;
-  frame_t rem_complement;
-  logic   rem_up;
 
-  vdf_div_final u_final (
-      .i_residual  (residual_r),
-      .i_divisor   (divisor_r),
-      .i_remainder (rem_value_r),
-      .i_odd       (rem_odd_r),
-      .o_negative  (final_negative),
-      .o_zero      (final_zero),
-      .o_remainder (final_remainder),
-      .o_round_up  (rem_up),
-      .o_complement(rem_complement)
-  );
-
-  assign final_quotient = final_negative ? quotient_minus_r : quotient_r;
+  assign final_quotient = final_negative ? quotient_minus_r : res_coef_r;
 
   // control
   always_comb begin
@@ -438,6 +460,8 @@ module vdf_div
   always_ff @(posedge i_clk) begin
     case (state_r)
       ST_IDLE: begin
+        residual_r <= FRAME_W'(a.coef);
+        base_r <= {8'h00, shift_out, 4'h0};
         res_cls_r <= known ? known_cls : CLS_FINITE;
         res_sign_r <= known ? known_sign : result_sign;
         res_coef_r <= RCOEF_W'(known_coef);
@@ -447,42 +471,38 @@ module vdf_div
         res_flags_r <= known_flags;
       end
       ST_NORM: begin
-        x_frame_r <= norm_frame;
-        divisor_r <= {8'h00, d_norm, 4'h0};
-        count_r   <= norm_count;
+        residual_r <= norm_frame;
+        count_r <= norm_count;
         res_exp_r <= rem_small ? a_exp_r : norm_exp;
-        if (rem_small) res_coef_r <= RCOEF_W'(a_coef_r);
+        if (rem_small) res_coef_r <= RCOEF_W'(a_coef);
       end
       ST_SETUP: begin
-        residual_r <= to_signed_digits(x_frame_r);
-        quotient_r <= '0;
+        // the square root reads its radicand digits in the root state
+        if (!op_sqrt_r) residual_r <= start_residual;
+        res_coef_r <= '0;
         quotient_minus_r <= '0;
         pointer_r <= pointer_t'(1) << (FRAME_DIGITS - 1);
-        base_r <= divisor_r;
-        base_pointer_r <= '0;
-        thresholds_r <= make_thresholds(divisor_top);
+        thresholds_r <= start_thresholds;
         last_odd_r <= 1'b0;
         root_r <= small_root(root_top);
         root_top_r <= root_top;
       end
       ST_ROOT: begin
-        residual_r <= to_signed_digits(root_residual);
-        quotient_r <= {root_digits, {(FRAME_W - 8) {1'b0}}};
+        residual_r <= start_residual;
+        res_coef_r <= {root_digits, {(FRAME_W - 8) {1'b0}}};
         quotient_minus_r <= {root_minus_digits, {(FRAME_W - 8) {1'b0}}};
         pointer_r <= pointer_t'(1) << (FRAME_DIGITS - 3);
         base_r <= root_base({root_digits, {(FRAME_W - 8) {1'b0}}});
-        base_pointer_r <= WORK_DIGITS'(1) << (FRAME_DIGITS - 4);
-        thresholds_r <= make_thresholds(estimate_t'(root_r) * estimate_t'(20));
+        thresholds_r <= start_thresholds;
       end
       ST_ITER: begin
         residual_r <= residual_nxt;
-        quotient_r <= quotient_nxt;
+        res_coef_r <= quotient_nxt;
         quotient_minus_r <= quotient_minus_nxt;
         pointer_r <= pointer_r >> 1;
         if (op_sqrt_r) begin
           thresholds_r <= make_thresholds(root_divisor_top);
           base_r <= root_base(quotient_nxt);
-          base_pointer_r <= base_pointer_r >> 1;
         end
         last_odd_r <= magnitude[0];
         count_r <= count_r - 1'b1;
@@ -494,25 +514,25 @@ module vdf_div
         end else begin
           res_coef_r <= shift_down(final_quotient, ctl_r.d128 ? 0 : REM_SHIFT_D64);
         end
-        rem_value_r <= final_remainder;
-        rem_odd_r   <= last_odd_r ^ final_negative;
+        quotient_minus_r <= residual_nxt;
+        twice_top_r <= {step_top, step_carry};
+        rem_negative_r <= final_negative;
+        rem_odd_r <= last_odd_r ^ final_negative;
       end
       ST_REM_ROUND: begin
         res_sticky_r <= 1'b0;
-        res_coef_r <= shift_down(
-            rem_up ? rem_complement : rem_value_r, ctl_r.d128 ? 0 : REM_SHIFT_D64
-        );
+        res_coef_r <= shift_down(final_remainder, ctl_r.d128 ? 0 : REM_SHIFT_D64);
         res_sign_r <= res_sign_r ^ rem_up;
-        res_cls_r <= (rem_up || rem_value_r != '0) ? CLS_FINITE : CLS_ZERO;
+        res_cls_r <= (rem_up || !final_zero) ? CLS_FINITE : CLS_ZERO;
       end
       default: ;
     endcase
   end
 
-  // request and output
+  // The record is read straight from the result registers, which hold until the end of the
+  // cycle after the grant, so it needs no output register of its own.
   rnd_t record;
   logic out_valid_r;
-  rnd_t out_rnd_r;
 
   always_comb begin
     record = '0;
@@ -541,12 +561,8 @@ module vdf_div
     else out_valid_r <= o_req && i_grant;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (o_req && i_grant) out_rnd_r <= record;
-  end
-
   assign o_valid = out_valid_r;
-  assign o_rnd   = out_rnd_r;
+  assign o_rnd   = record;
 
 `ifndef SYNTHESIS
   logic in_div_pipe;
@@ -569,10 +585,10 @@ module vdf_div
   a_div_req_reg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |-> state_r == ST_REQ);
 
-  // the residual stays inside the frame, so the top carry is always zero
+  // the residual stays inside the frame, so nothing leaves its top column
   a_div_residual :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_ITER |-> !residual_overflow);
+    state_r == ST_ITER |-> step_top == '0 && step_carry == '0);
 
   a_div_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_ITER |-> count_r != '0);

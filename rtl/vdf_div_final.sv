@@ -1,105 +1,84 @@
 module vdf_div_final
   import vdf_div_pkg::*;
 (
-    input  frame_t i_residual,
-    input  work_t  i_divisor,
-    input  frame_t i_remainder,
-    input  logic   i_odd,
-    output logic   o_negative,
-    output logic   o_zero,
-    output frame_t o_remainder,
-    output logic   o_round_up,
-    output frame_t o_complement
+    input  frame_t       i_residual,
+    input  frame_t       i_divisor,
+    input  frame_t       i_twice,
+    input  logic   [3:0] i_twice_top,
+    input  logic   [2:0] i_twice_carry,
+    input  logic         i_negative,
+    input  logic         i_odd,
+    output logic         o_negative,
+    output logic         o_zero,
+    output logic         o_round_up,
+    output frame_t       o_remainder
 );
 
+  typedef logic signed [5:0] column_t;
+
   // residual sign and zero, without a carry chain
-  assign o_negative = signed_digits_negative(i_residual);
+  assign o_negative = signed_digits_negative(WORK_W'(i_residual));
   assign o_zero = i_residual == '0;
 
-  // truncated remainder, adding the divisor back to a negative residual
-  frame_t residual_plus;
-  frame_t residual_conv;
-  frame_t residual_plus_conv;
+  // The final state registers 10w - 5d, or 10w + 5d for a negative residual, which is five times
+  // twice the truncated remainder r less d.
+  logic twice_negative;
+  logic twice_zero;
+
+  always_comb begin
+    if (i_twice_carry != '0) begin
+      twice_negative = i_twice_carry[2];
+      twice_zero = 1'b0;
+    end else begin
+      twice_negative = signed_digits_negative({i_twice_top, i_twice});
+      twice_zero = i_twice_top == '0 && i_twice == '0;
+    end
+  end
+
+  // round to nearest, ties to an even quotient
+  assign o_round_up = !twice_zero && !twice_negative || twice_zero && i_odd;
+
+  // The result is r, or d - r when rounding up, where r is w or w + d. Both are formed from w
+  // carry free, negated and with d added as the two flags ask.
+  logic              negate;
+  logic              add;
+  frame_t            chosen;
+  logic signed [2:0] transfer[FRAME_DIGITS+1];
+
+  assign negate = o_round_up;
+  assign add = o_round_up ^ i_negative;
+  assign transfer[0] = '0;
+
+  for (genvar i = 0; i < FRAME_DIGITS; i++) begin : g_column
+    column_t residual_digit;
+    column_t sum;
+
+    assign residual_digit = column_t'($signed(i_residual[4*i+:4]));
+    assign sum = (negate ? -residual_digit : residual_digit) +
+        (add ? column_t'(i_divisor[4*i+:4]) : '0);
+    assign transfer[i+1] = column_transfer(sum);
+    assign chosen[4*i+:4] = column_digit(sum, transfer[i]);
+  end
+
+  // chosen result from signed digits to BCD
+  // the result lies in 0..d, so no transfer leaves the top column and the carry out is set
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   plus_overflow;
-  logic   conv_carry;
-  logic   conv_nine;
-  logic   plus_carry;
-  logic   plus_nine;
+  logic top_transfer;
+  logic convert_carry;
+  logic convert_nine;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  vdf_div_step u_plus (
-      .i_residual       (i_residual),
-      .i_shift          (1'b0),
-      .i_base           (i_divisor),
-      .i_pointer        ('0),
-      .i_positive_select('0),
-      .i_negative_select(DIGIT_MAX'(1)),
-      .o_residual       (residual_plus),
-      .o_overflow       (plus_overflow)
-  );
+  assign top_transfer = transfer[FRAME_DIGITS] != '0;
 
   vdf_bcd_add #(
       .NUM_DIGITS(FRAME_DIGITS)
-  ) u_conv (
-      .i_x       (positive_part(i_residual)),
-      .i_y       (nines_complement(negative_part(i_residual))),
+  ) u_convert (
+      .i_x       (positive_part(chosen)),
+      .i_y       (nines_complement(negative_part(chosen))),
       .i_carry   (1'b1),
-      .o_sum     (residual_conv),
-      .o_carry   (conv_carry),
-      .o_all_nine(conv_nine)
+      .o_sum     (o_remainder),
+      .o_carry   (convert_carry),
+      .o_all_nine(convert_nine)
   );
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(FRAME_DIGITS)
-  ) u_plus_conv (
-      .i_x       (positive_part(residual_plus)),
-      .i_y       (nines_complement(negative_part(residual_plus))),
-      .i_carry   (1'b1),
-      .o_sum     (residual_plus_conv),
-      .o_carry   (plus_carry),
-      .o_all_nine(plus_nine)
-  );
-
-  assign o_remainder = o_negative ? residual_plus_conv : residual_conv;
-
-  // nearest integer quotient, comparing twice the remainder with the divisor
-  frame_t divisor;
-  // twice the remainder is below twice the divisor, so its top digit is zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  work_t  twice;
-  logic   twice_nine;
-  logic   less_carry;
-  logic   less_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
-  frame_t twice_less;
-  logic   twice_at_least;
-
-  assign divisor = i_divisor[FRAME_W-1:0];
-  assign twice   = double_digits(i_remainder);
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(FRAME_DIGITS)
-  ) u_twice (
-      .i_x       (twice[FRAME_W-1:0]),
-      .i_y       (nines_complement(divisor)),
-      .i_carry   (1'b1),
-      .o_sum     (twice_less),
-      .o_carry   (twice_at_least),
-      .o_all_nine(twice_nine)
-  );
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(FRAME_DIGITS)
-  ) u_less (
-      .i_x       (divisor),
-      .i_y       (nines_complement(i_remainder)),
-      .i_carry   (1'b1),
-      .o_sum     (o_complement),
-      .o_carry   (less_carry),
-      .o_all_nine(less_nine)
-  );
-
-  assign o_round_up = twice_at_least && (twice_less != '0 || i_odd);
 
 endmodule

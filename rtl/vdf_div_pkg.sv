@@ -31,6 +31,20 @@ package vdf_div_pkg;
   typedef logic [FRAME_DIGITS-1:0] pointer_t;
   typedef estimate_t [DIGIT_MAX-1:0] thresholds_t;
 
+  // the multiples a digit adds to or subtracts from the residual, and its square
+  typedef struct packed {
+    logic five_subtract;
+    logic five_add;
+    logic ten_subtract;
+    logic ten_add;
+    logic one_subtract;
+    logic one_add;
+    logic two_subtract;
+    logic two_add;
+    logic [3:0] square_tens;
+    logic [3:0] square_ones;
+  } steer_t;
+
   typedef enum logic [2:0] {
     ST_IDLE = 3'd0,
     ST_NORM = 3'd1,
@@ -94,14 +108,36 @@ package vdf_div_pkg;
     return result;
   endfunction
 
-  // a signed-digit number takes the sign of its leading nonzero digit
-  function automatic logic signed_digits_negative(frame_t value);
-    logic negative;
-    negative = 1'b0;
-    for (int i = 0; i < FRAME_DIGITS; i++) begin
-      if (value[4*i+:4] != 4'd0) negative = value[4*i+3];
+  // A signed-digit number with digits in -9..9 takes the sign of its leading nonzero digit,
+  // found here by a tree so that no chain runs the length of the number.
+  function automatic logic signed_digits_negative(work_t value);
+    logic [WORK_DIGITS-1:0] nonzero;
+    logic [WORK_DIGITS-1:0] negative;
+    for (int i = 0; i < WORK_DIGITS; i++) begin
+      nonzero[i]  = value[4*i+:4] != 4'd0;
+      negative[i] = value[4*i+3];
     end
-    return negative;
+    for (int span = 1; span < WORK_DIGITS; span = span * 2) begin
+      for (int i = 0; i + span < WORK_DIGITS; i = i + 2 * span) begin
+        negative[i] = nonzero[i+span] ? negative[i+span] : negative[i];
+        nonzero[i]  = nonzero[i] || nonzero[i+span];
+      end
+    end
+    return negative[0];
+  endfunction
+
+  // a column sum in -25..25 leaves a transfer in -2..2 and a digit in -5..5
+  function automatic logic signed [2:0] column_transfer(logic signed [5:0] sum);
+    if (sum >= 6'sd15) return 3'sd2;
+    if (sum >= 6'sd5) return 3'sd1;
+    if (sum >= -6'sd4) return 3'sd0;
+    if (sum >= -6'sd14) return -3'sd1;
+    return -3'sd2;
+  endfunction
+
+  // the column digit plus the transfer from the column below, in -7..7
+  function automatic logic [3:0] column_digit(logic signed [5:0] sum, logic signed [2:0] carry);
+    return 4'(sum - 6'sd10 * 6'(column_transfer(sum)) + 6'(carry));
   endfunction
 
   // selection constants (2k-1)*dt for k = 1..9, dt in units of 0.01

@@ -5,8 +5,7 @@ module vdf_div_select
     input  thresholds_t                         i_thresholds,
     output logic        [                  3:0] o_magnitude,
     output logic                                o_negative,
-    output logic        [        DIGIT_MAX-1:0] o_positive_select,
-    output logic        [        DIGIT_MAX-1:0] o_negative_select
+    output steer_t                              o_steer
 );
 
   // twice the estimate of ten times the residual, in units of 0.01, as a sum of digit terms
@@ -34,9 +33,35 @@ module vdf_div_select
   assign above[DIGIT_MAX] = 1'b0;
   assign below[DIGIT_MAX] = 1'b0;
 
-  for (genvar k = 0; k < DIGIT_MAX; k++) begin : g_select
-    assign o_positive_select[k] = above[k] && !above[k+1];
-    assign o_negative_select[k] = below[k] && !below[k+1];
+  logic [DIGIT_MAX:1] positive;
+  logic [DIGIT_MAX:1] negative;
+
+  for (genvar k = 1; k <= DIGIT_MAX; k++) begin : g_select
+    assign positive[k] = above[k-1] && !above[k];
+    assign negative[k] = below[k-1] && !below[k];
+  end
+
+  // q = 5h + l with h in -2..2 and l in -2..2, so a digit steers one of 5b and 10b and one of
+  // b and 2b, and l takes the opposite sign for 3, 4, 8 and 9
+  assign o_steer.five_subtract = |positive[7:3];
+  assign o_steer.five_add = |negative[7:3];
+  assign o_steer.ten_subtract = |positive[9:8];
+  assign o_steer.ten_add = |negative[9:8];
+  assign o_steer.one_subtract = positive[1] || positive[6] || negative[4] || negative[9];
+  assign o_steer.one_add = negative[1] || negative[6] || positive[4] || positive[9];
+  assign o_steer.two_subtract = positive[2] || positive[7] || negative[3] || negative[8];
+  assign o_steer.two_add = negative[2] || negative[7] || positive[3] || positive[8];
+
+  // digit squares for the square root
+  always_comb begin
+    o_steer.square_tens = '0;
+    o_steer.square_ones = '0;
+    for (int k = 1; k <= DIGIT_MAX; k++) begin
+      if (positive[k] || negative[k]) begin
+        o_steer.square_tens = o_steer.square_tens | 4'((k * k) / 10);
+        o_steer.square_ones = o_steer.square_ones | 4'((k * k) % 10);
+      end
+    end
   end
 
   always_comb begin

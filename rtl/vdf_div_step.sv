@@ -2,106 +2,97 @@ module vdf_div_step
   import vdf_div_pkg::*;
 (
     input  frame_t                   i_residual,
-    input  logic                     i_shift,
     input  work_t                    i_base,
     input  logic   [WORK_DIGITS-1:0] i_pointer,
-    input  logic   [  DIGIT_MAX-1:0] i_positive_select,
-    input  logic   [  DIGIT_MAX-1:0] i_negative_select,
+    input  steer_t                   i_steer,
     output frame_t                   o_residual,
-    output logic                     o_overflow
+    output logic   [            3:0] o_top,
+    output logic   [            2:0] o_carry
 );
 
   localparam int SUM_W = 6;
 
-  // digit products split into tens and ones, so each column of a multiple is at most 17
-  function automatic logic [7:0] digit_product(logic [3:0] digit, logic [3:0] factor);
-    logic [6:0] product;
-    logic [3:0] tens;
-    product = 7'(digit * factor);
-    tens = '0;
-    for (int t = 1; t <= 8; t++) if (product >= 7'(10 * t)) tens = 4'(t);
-    return {tens, 4'(product - 7'(10 * tens))};
-  endfunction
-
-  // Every multiple k*base is formed in parallel with the digit selection, which then only
-  // steers one of them into the adder. The square root adds k*k at the new digit position for a
-  // positive digit and subtracts it for a negative one, with the pointer clear for a divide.
   typedef logic signed [SUM_W-1:0] column_t;
 
-  column_t subtrahend[DIGIT_MAX][WORK_DIGITS];
-  column_t addend[DIGIT_MAX][WORK_DIGITS];
+  function automatic column_t pick(logic subtract, logic add, logic [3:0] value);
+    column_t magnitude;
+    magnitude = column_t'(value);
+    return (subtract ? -magnitude : '0) | (add ? magnitude : '0);
+  endfunction
 
-  for (genvar k = 0; k < DIGIT_MAX; k++) begin : g_multiple
-    localparam int SQUARE = (k + 1) * (k + 1);
-    localparam logic [3:0] SQUARE_ONES = 4'(SQUARE % 10);
-    localparam logic [3:0] SQUARE_TENS = 4'(SQUARE / 10);
-    logic [3:0] tens[WORK_DIGITS];
-    logic [3:0] ones[WORK_DIGITS];
+  // Each multiple column is a BCD digit with at most a carry of one from the column below, so
+  // 2b, 5b and 10b are formed from two base digits and no multiple holds a carry chain.
+  column_t high[WORK_DIGITS];
+  column_t low[WORK_DIGITS];
+  column_t square[WORK_DIGITS];
 
-    for (genvar i = 0; i < WORK_DIGITS; i++) begin : g_column
-      column_t product;
-      column_t square;
-      assign {tens[i], ones[i]} = digit_product(i_base[4*i+:4], 4'(k + 1));
-      if (i == 0) begin : g_low
-        assign product = column_t'(ones[i]);
-        assign square  = i_pointer[i] ? column_t'(SQUARE_ONES) : '0;
-      end else begin : g_rest
-        assign product = column_t'(ones[i]) + column_t'(tens[i-1]);
-        assign square = (i_pointer[i] ? column_t'(SQUARE_ONES) : '0) +
-            (i_pointer[i-1] ? column_t'(SQUARE_TENS) : '0);
-      end
-      assign subtrahend[k][i] = -(product + square);
-      assign addend[k][i] = product - square;
+  for (genvar i = 0; i < WORK_DIGITS; i++) begin : g_multiple
+    logic [3:0] digit;
+    logic [3:0] below;
+    logic [3:0] once;
+    logic [3:0] twice;
+    logic [3:0] five;
+    logic [3:0] ten;
+    logic [4:0] doubled;
+
+    assign digit = i_base[4*i+:4];
+    assign below = i > 0 ? i_base[4*(i-1)+:4] : 4'd0;
+    assign doubled = {digit, 1'b0};
+    assign once = digit;
+    assign twice = (doubled >= 5'd10 ? 4'(doubled - 5'd10) : doubled[3:0]) +
+        {3'b000, below >= 4'd5};
+    assign five = (digit[0] ? 4'd5 : 4'd0) + {1'b0, below[3:1]};
+    assign ten = below;
+
+    assign high[i] = pick(
+        i_steer.five_subtract, i_steer.five_add, five
+    ) | pick(
+        i_steer.ten_subtract, i_steer.ten_add, ten
+    );
+    assign low[i] = pick(
+        i_steer.one_subtract, i_steer.one_add, once
+    ) | pick(
+        i_steer.two_subtract, i_steer.two_add, twice
+    );
+
+    // the square root subtracts s*s in the two columns at the pointer
+    if (i == 0) begin : g_low
+      assign square[i] = i_pointer[i] ? -column_t'(i_steer.square_ones) : '0;
+    end else begin : g_rest
+      assign square[i] = (i_pointer[i] ? -column_t'(i_steer.square_ones) : '0) |
+          (i_pointer[i-1] ? -column_t'(i_steer.square_tens) : '0);
     end
   end
 
-  // shifted residual
+  // ten times the residual
   logic signed [3:0] shifted[WORK_DIGITS];
 
-  for (genvar i = 0; i < WORK_DIGITS; i++) begin : g_shift
-    if (i == 0) begin : g_low
-      assign shifted[i] = i_shift ? 4'sd0 : $signed(i_residual[3:0]);
-    end else if (i == WORK_DIGITS - 1) begin : g_top
-      assign shifted[i] = i_shift ? $signed(i_residual[4*(i-1)+:4]) : 4'sd0;
-    end else begin : g_mid
-      assign shifted[i] = $signed(i_shift ? i_residual[4*(i-1)+:4] : i_residual[4*i+:4]);
-    end
+  assign shifted[0] = 4'sd0;
+
+  for (genvar i = 1; i < WORK_DIGITS; i++) begin : g_shift
+    assign shifted[i] = $signed(i_residual[4*(i-1)+:4]);
   end
 
-  // Each column sum lies in -24..24 and is split into a transfer in -2..2 and a digit in -5..5,
-  // so the new digit stays in -7..7 and no carry moves further than one column.
-  column_t chosen[WORK_DIGITS];
+  // The digit of each column sum plus the transfer from the column below stays in -7..7, so no
+  // carry moves further than one column.
   column_t sum[WORK_DIGITS];
   logic signed [2:0] transfer[WORK_DIGITS+1];
-  column_t interim[WORK_DIGITS];
-  column_t digit_out[WORK_DIGITS];
+  logic [3:0] digit_out[WORK_DIGITS];
 
   assign transfer[0] = '0;
 
   for (genvar i = 0; i < WORK_DIGITS; i++) begin : g_add
-    always_comb begin
-      chosen[i] = '0;
-      for (int k = 0; k < DIGIT_MAX; k++) begin
-        chosen[i] = chosen[i] | (i_positive_select[k] ? subtrahend[k][i] : '0) |
-            (i_negative_select[k] ? addend[k][i] : '0);
-      end
-    end
-    assign sum[i] = SUM_W'(shifted[i]) + chosen[i];
-    always_comb begin
-      if (sum[i] >= 6'sd15) transfer[i+1] = 3'sd2;
-      else if (sum[i] >= 6'sd5) transfer[i+1] = 3'sd1;
-      else if (sum[i] >= -6'sd4) transfer[i+1] = 3'sd0;
-      else if (sum[i] >= -6'sd14) transfer[i+1] = -3'sd1;
-      else transfer[i+1] = -3'sd2;
-    end
-    assign interim[i]   = sum[i] - SUM_W'(transfer[i+1]) * 6'sd10;
-    assign digit_out[i] = interim[i] + SUM_W'(transfer[i]);
+    assign sum[i] = SUM_W'(shifted[i]) + high[i] + low[i] + square[i];
+    assign transfer[i+1] = column_transfer(sum[i]);
+    assign digit_out[i] = column_digit(sum[i], transfer[i]);
   end
 
   for (genvar i = 0; i < FRAME_DIGITS; i++) begin : g_out
-    assign o_residual[4*i+:4] = digit_out[i][3:0];
+    assign o_residual[4*i+:4] = digit_out[i];
   end
 
-  assign o_overflow = digit_out[WORK_DIGITS-1] != '0 || transfer[WORK_DIGITS] != '0;
+  // the digit and transfer above the frame, zero in the recurrence
+  assign o_top   = digit_out[WORK_DIGITS-1];
+  assign o_carry = transfer[WORK_DIGITS];
 
 endmodule
