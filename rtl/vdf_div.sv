@@ -336,36 +336,28 @@ module vdf_div
   // digit selection
   logic   [3:0] magnitude;
   logic         negative;
-  steer_t       select_steer;
+  steer_t       steer;
+  logic         final_negative;
 
   vdf_div_select u_select (
-      .i_residual_top(residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
-      .i_thresholds  (thresholds_r),
-      .o_magnitude   (magnitude),
-      .o_negative    (negative),
-      .o_steer       (select_steer)
+      .i_residual_top  (residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
+      .i_thresholds    (thresholds_r),
+      .i_final         (state_r == ST_FINAL),
+      .i_final_negative(final_negative),
+      .o_magnitude     (magnitude),
+      .o_negative      (negative),
+      .o_steer         (steer)
   );
 
   // The base is the divisor, or twice the partial root one digit below the Q frame, whose new
-  // digit squares sit one column below the Q pointer. In the final state the step forms
-  // 10w -+ 5d for the remainder rounding, which QM holds for the next cycle.
-  steer_t                   steer;
+  // digit squares sit one column below the Q pointer. The final state registers 10w -+ 5d in QM
+  // for the remainder rounding in the next cycle.
   logic   [WORK_DIGITS-1:0] base_pointer;
   frame_t                   residual_nxt;
   logic   [            3:0] step_top;
   logic   [            2:0] step_carry;
-  logic                     final_negative;
 
   assign base_pointer = op_sqrt_r ? WORK_DIGITS'(pointer_r >> 1) : '0;
-
-  always_comb begin
-    steer = select_steer;
-    if (state_r == ST_FINAL) begin
-      steer = '0;
-      steer.five_subtract = !final_negative;
-      steer.five_add = final_negative;
-    end
-  end
 
   vdf_div_step u_step (
       .i_residual(residual_r),
@@ -456,11 +448,35 @@ module vdf_div
     end
   end
 
+  // The iteration result enters the residual register through the last mux level, ahead of the
+  // loads of the earlier states, because it arrives at the end of the cycle.
+  frame_t residual_load;
+
+  always_comb begin
+    case (state_r)
+      ST_IDLE:  residual_load = FRAME_W'(a.coef);
+      ST_NORM:  residual_load = norm_frame;
+      // the square root reads its radicand digits in the root state
+      ST_SETUP: residual_load = op_sqrt_r ? residual_r : start_residual;
+      ST_ROOT:  residual_load = start_residual;
+      default:  residual_load = residual_r;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    residual_r <= state_r == ST_ITER ? residual_nxt : residual_load;
+  end
+
+  // the square-root constants enter last for the same reason
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ITER && op_sqrt_r) thresholds_r <= make_thresholds(root_divisor_top);
+    else if (state_r == ST_SETUP || state_r == ST_ROOT) thresholds_r <= start_thresholds;
+  end
+
   // datapath registers
   always_ff @(posedge i_clk) begin
     case (state_r)
       ST_IDLE: begin
-        residual_r <= FRAME_W'(a.coef);
         base_r <= {8'h00, shift_out, 4'h0};
         res_cls_r <= known ? known_cls : CLS_FINITE;
         res_sign_r <= known ? known_sign : result_sign;
@@ -471,39 +487,29 @@ module vdf_div
         res_flags_r <= known_flags;
       end
       ST_NORM: begin
-        residual_r <= norm_frame;
-        count_r <= norm_count;
+        count_r   <= norm_count;
         res_exp_r <= rem_small ? a_exp_r : norm_exp;
         if (rem_small) res_coef_r <= RCOEF_W'(a_coef);
       end
       ST_SETUP: begin
-        // the square root reads its radicand digits in the root state
-        if (!op_sqrt_r) residual_r <= start_residual;
         res_coef_r <= '0;
         quotient_minus_r <= '0;
         pointer_r <= pointer_t'(1) << (FRAME_DIGITS - 1);
-        thresholds_r <= start_thresholds;
         last_odd_r <= 1'b0;
         root_r <= small_root(root_top);
         root_top_r <= root_top;
       end
       ST_ROOT: begin
-        residual_r <= start_residual;
         res_coef_r <= {root_digits, {(FRAME_W - 8) {1'b0}}};
         quotient_minus_r <= {root_minus_digits, {(FRAME_W - 8) {1'b0}}};
         pointer_r <= pointer_t'(1) << (FRAME_DIGITS - 3);
         base_r <= root_base({root_digits, {(FRAME_W - 8) {1'b0}}});
-        thresholds_r <= start_thresholds;
       end
       ST_ITER: begin
-        residual_r <= residual_nxt;
         res_coef_r <= quotient_nxt;
         quotient_minus_r <= quotient_minus_nxt;
         pointer_r <= pointer_r >> 1;
-        if (op_sqrt_r) begin
-          thresholds_r <= make_thresholds(root_divisor_top);
-          base_r <= root_base(quotient_nxt);
-        end
+        if (op_sqrt_r) base_r <= root_base(quotient_nxt);
         last_odd_r <= magnitude[0];
         count_r <= count_r - 1'b1;
       end

@@ -3,6 +3,8 @@ module vdf_div_select
 (
     input  logic        [ESTIMATE_DIGITS*4-1:0] i_residual_top,
     input  thresholds_t                         i_thresholds,
+    input  logic                                i_final,
+    input  logic                                i_final_negative,
     output logic        [                  3:0] o_magnitude,
     output logic                                o_negative,
     output steer_t                              o_steer
@@ -37,14 +39,16 @@ module vdf_div_select
   logic [DIGIT_MAX:1] negative;
 
   for (genvar k = 1; k <= DIGIT_MAX; k++) begin : g_select
-    assign positive[k] = above[k-1] && !above[k];
-    assign negative[k] = below[k-1] && !below[k];
+    assign positive[k] = above[k-1] && !above[k] && !i_final;
+    assign negative[k] = below[k-1] && !below[k] && !i_final;
   end
 
   // q = 5h + l with h in -2..2 and l in -2..2, so a digit steers one of 5b and 10b and one of
   // b and 2b, and l takes the opposite sign for 3, 4, 8 and 9
-  assign o_steer.five_subtract = |positive[7:3];
-  assign o_steer.five_add = |negative[7:3];
+  // The final state forms 10w - 5d, or 10w + 5d for a negative residual, for the remainder
+  // rounding. The override sits here so that it merges into the last gates of the selection.
+  assign o_steer.five_subtract = |positive[7:3] || i_final && !i_final_negative;
+  assign o_steer.five_add = |negative[7:3] || i_final && i_final_negative;
   assign o_steer.ten_subtract = |positive[9:8];
   assign o_steer.ten_add = |negative[9:8];
   assign o_steer.one_subtract = positive[1] || positive[6] || negative[4] || negative[9];

@@ -34,6 +34,10 @@ module vdf_div_step
     logic [3:0] five;
     logic [3:0] ten;
     logic [4:0] doubled;
+    column_t five_term;
+    column_t ten_term;
+    column_t one_term;
+    column_t two_term;
 
     assign digit = i_base[4*i+:4];
     assign below = i > 0 ? i_base[4*(i-1)+:4] : 4'd0;
@@ -44,16 +48,12 @@ module vdf_div_step
     assign five = (digit[0] ? 4'd5 : 4'd0) + {1'b0, below[3:1]};
     assign ten = below;
 
-    assign high[i] = pick(
-        i_steer.five_subtract, i_steer.five_add, five
-    ) | pick(
-        i_steer.ten_subtract, i_steer.ten_add, ten
-    );
-    assign low[i] = pick(
-        i_steer.one_subtract, i_steer.one_add, once
-    ) | pick(
-        i_steer.two_subtract, i_steer.two_add, twice
-    );
+    assign five_term = pick(i_steer.five_subtract, i_steer.five_add, five);
+    assign ten_term = pick(i_steer.ten_subtract, i_steer.ten_add, ten);
+    assign one_term = pick(i_steer.one_subtract, i_steer.one_add, once);
+    assign two_term = pick(i_steer.two_subtract, i_steer.two_add, twice);
+    assign high[i] = five_term | ten_term;
+    assign low[i] = one_term | two_term;
 
     // the square root subtracts s*s in the two columns at the pointer
     if (i == 0) begin : g_low
