@@ -339,7 +339,7 @@ A flush removes every operation and pass younger than the flush tag, on the inpu
 vdf_div
 -------
 
-vdf_div computes divide, square root and remainder in both formats with a radix-10 digit recurrence that retires one quotient digit per cycle. It holds one operation at a time, because vdf_issue sends no second divide until the first is granted or flushed. The result leaves as a late result: the unit raises ``o_req`` from a register when the record is ready and drives ``o_valid`` with ``o_rnd`` from its output register in the cycle after ``i_grant``.
+vdf_div computes divide, square root and remainder in both formats with a radix-10 digit recurrence that retires one quotient digit per cycle. It holds one operation at a time, because vdf_issue sends no second divide until the first is granted or flushed. The result leaves as a late result. The unit raises ``o_req`` from a register when the record is ready. In the cycle after ``i_grant`` it raises ``o_valid`` from a register and drives ``o_rnd`` from the result registers, which are not written again before the end of that cycle.
 
 Recurrence
 ~~~~~~~~~~
@@ -350,28 +350,66 @@ Both coefficients are first shifted so that their leading digit is nonzero, whic
 
 with the quotient digit q[j] in -9 to 9. The quotient is built on the fly in two registers, Q and QM = Q - 1 ulp, each of which takes the new digit at a position named by a one-hot pointer. A negative digit loads Q from QM, so no iteration propagates a borrow.
 
-The residual is kept as signed decimal digits in -7 to 7, four bits each, in a frame of 36 digits whose top digit has weight 10. The multiples k*d for k = 1 to 9 are formed digit by digit from registered values, in parallel with the digit selection: each product of a divisor digit and k is split into tens and ones, and the ones of one column are added to the tens of the column below, so every column of a multiple lies in 0 to 17. The selected digit only steers one of the 18 signed multiples, or zero, into the adder, where the column sum of the shifted residual and the signed multiple lies in -24 to 24. It is split into a transfer in -2 to 2 and a digit in -5 to 5, and the digit plus the transfer from the column below is the new residual digit, again in -7 to 7. Every residual digit therefore depends only on its own column and the one below, and no iteration contains a carry chain.
+The residual is kept as signed decimal digits in -7 to 7, four bits each, in a frame of 36 digits whose top digit has weight 10. Each digit is split as ``|q| = 5h + l`` with h in 0 to 2 and l in -2 to 2, and the sign of q is applied to both parts.
+
+.. list-table:: Digit split
+   :header-rows: 1
+
+   * - ``|q|``
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+   * - h
+     - 0
+     - 0
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 2
+     - 2
+   * - l
+     - 1
+     - 2
+     - -2
+     - -1
+     - 0
+     - 1
+     - 2
+     - -2
+     - -1
+
+A step therefore subtracts or adds one of 5d and 10d and one of d and 2d. None of these multiples needs an adder. 10d is a shift by one digit, and every column of 2d and 5d is a BCD digit made from two digits of d: twice the digit less 10 when it reaches 10, plus one when the digit below is 5 or more, and 5 for an odd digit plus half the digit below. The multiples are formed from the registered base in parallel with the digit selection, which only steers them. Each column adds the shifted residual digit and the two signed multiple digits, so its sum lies in -25 to 25. The sum is split into a transfer in -2 to 2 and a digit in -5 to 5, and the digit plus the transfer from the column below is the new residual digit, again in -7 to 7. Every residual digit therefore depends only on its own column and the one below, and no iteration contains a carry chain.
 
 Digit set and selection
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The digit set -9 to 9 is maximally redundant (redundancy factor 1), so the residual stays bounded by ``|w| < d`` and the selection intervals of neighbouring digits overlap by a whole divisor. The digit is chosen from an estimate E of 10w made from the five leading residual digits, in units of 0.01, and from the divisor truncated to two fractional digits (dt, an integer of 100 to 999). The digit magnitude is the largest k with 2E >= (2k-1)*dt, and the digit is negative when 2E <= -dt. The nine constants (2k-1)*dt are the precomputed divisor multiples. They are computed once per divide and registered, so an iteration only converts five signed digits to an 18-bit value and compares it with nine registers on each side.
+The digit set -9 to 9 is maximally redundant (redundancy factor 1), so the residual stays bounded by ``|w| < d`` and the selection intervals of neighbouring digits overlap by a whole divisor. The digit is chosen from an estimate E of 10w made from the five leading residual digits, in units of 0.01, and from the divisor truncated to two fractional digits (dt, an integer of 100 to 999). The digit magnitude is the largest k with 2E >= (2k-1)*dt, and the digit is negative when 2E <= -dt. The nine constants (2k-1)*dt are computed once per divide and registered, so an iteration only converts five signed digits to an 18-bit value and compares it with nine registers on each side. The step controls for h and l are ORs of the one-hot digit.
 
 The selection error is bounded as follows. The dropped residual digits are worth less than 0.0078 and the truncation of d costs less than 0.09 at digit 9, so the chosen digit satisfies ``|10w - q*d| < d/2 + 0.1``, which is below d for every d of at least 1. At digit 9 the bound ``|10w - 9d| < d`` follows from ``|w| < d``. The residual bound is therefore kept strictly, so the final residual is never equal to plus or minus d and Q and QM are the only candidates for the truncated quotient.
 
-A digit set of -5 to 5 would need only five multiples, but its overlap is d/9, which would require an estimate and a divisor truncation of about three more digits and selection constants that depend on more divisor digits. Because the multiples here are produced by digit products rather than stored sums, the larger digit set costs no adder, and it keeps the selection to a short compare.
+A digit set of -5 to 5 would need fewer multiples, but its overlap is d/9, which would require an estimate and a divisor truncation of about three more digits and selection constants that depend on more divisor digits. The split digit keeps the full digit set and its short selection, and costs one more operand in each column.
 
 Square root
 ~~~~~~~~~~~
 
-The square root uses the same residual datapath with the partial root S in place of the divisor. The radicand is placed so that its value X lies in [1, 100), with one more digit shift when the exponent of its leading digit is odd. The first two root digits are the integer square root k of the four leading digits of X (an integer below 10^4), computed by a bank of 89 constant compares, and the residual starts at 10 * (X - (k/10)^2). Each further cycle subtracts s * (2S + s * u), where u is the weight of the new digit. With k = ``|s|`` this is k * 2S + k^2 * u for a positive digit and -(k * 2S - k^2 * u) for a negative one, so the multiples k * 2S are formed exactly as the divisor multiples are, and the constant k^2 is added or subtracted in the two columns at the pointer. Doubling a BCD number carries at most one into each column, so 2S needs no adder and is registered with the new Q at the end of each cycle. The columns stay within -9 to 17. The selection uses dt = 2S truncated to two fractional digits, recomputed from the new Q at the end of each cycle and registered with its nine multiples.
+The square root uses the same residual datapath with the partial root S in place of the divisor. The radicand is placed so that its value X lies in [1, 100), with one more digit shift when the exponent of its leading digit is odd. The first two root digits are the integer square root k of the four leading digits of X (an integer below 10^4), computed by a bank of 89 constant compares, and the residual starts at 10 * (X - (k/10)^2). Each further cycle subtracts s * (2S + s * u), where u is the weight of the new digit. The part s * 2S is formed from the split multiples of the base 2S exactly as the divide forms s * d, and s^2 * u is always subtracted, as a constant in the two columns at the pointer. Doubling a BCD number carries at most one into each column, so 2S needs no adder and is registered with the new Q at the end of each cycle. The base digits at the pointer column and below are zero, so only the column above it carries both multiples and the tens of s^2, and their sum there is at most 17 in magnitude, which keeps every column sum within -25 to 25. The selection uses dt = 2S truncated to two fractional digits, recomputed from the new Q at the end of each cycle and registered with its nine multiples.
 
 Using 2S in place of S plus the true root inflates the digit estimate by at most 5 * e^2 * u/S for a root error of e units of the last digit, with e below 1. Starting after two exact digits (u = 0.1, S of at least 1) keeps this below half a digit, and where it reaches that size the digit is already 9.
 
 Remainder
 ~~~~~~~~~
 
-The remainder runs the divide recurrence for exactly the digits of the integer quotient, n = Ex - Ey + 1, where Ex and Ey are the exponents of the leading digits. The residual is then the remainder modulo y in the frame, so the quotient digits themselves are not kept. Only the parity of the last digit is kept, because Q ends in that digit and QM in the one below it. A final cycle converts the residual to BCD, adding d back when it is negative, and a rounding cycle compares twice the remainder with d and forms d minus the remainder. The quotient rounds up when twice the remainder is larger, or equal with an odd quotient, and the result is then d minus the remainder with the sign of x inverted. When Ex - Ey is below -1, x is less than a tenth of y and the result is x itself.
+The remainder runs the divide recurrence for exactly the digits of the integer quotient, n = Ex - Ey + 1, where Ex and Ey are the exponents of the leading digits. The final residual w is then the remainder modulo d in the frame, so the quotient digits themselves are not kept. Only the parity of the last digit is kept, because Q ends in that digit and QM in the one below it. The truncated remainder r is w, or w + d when w is negative.
+
+The final cycle runs the step once more with the digit 5, or -5 when w is negative. This gives 10w - 5d or 10w + 5d, which is five times 2r - d in both cases, and QM holds it for the next cycle. In the rounding cycle its sign and zero decide the result. The quotient rounds up when 2r is larger than d, or equal with an odd quotient, and the result is then d - r with the sign of x inverted. Both r and d - r are w or -w with d added or not, so one carry-free column sum forms the result in signed digits and a single BCD adder converts it. When Ex - Ey is below -1, x is less than a tenth of y and the result is x itself.
 
 A remainder whose integer quotient has more than p digits takes one more cycle per digit. The largest exponent difference, 12287 in decimal128, takes 12327 cycles. A flush stops it in any cycle.
 
@@ -388,28 +426,30 @@ Cycle c is the cycle of ``i_valid``.
      - Work
    * - idle
      - c
-     - operand capture, class rules and special results, leading-zero counts
+     - operand capture, class rules and special results, leading-zero counts, divisor shift
    * - normalize
      - c+1
-     - coefficient shifts, leading-digit exponents, result exponent, iteration count
+     - dividend or radicand shift, leading-digit exponents, result exponent, iteration count
    * - setup
      - c+2
-     - residual recoded to signed digits, divisor multiples, root start value k
+     - residual recoded to signed digits, selection constants, root start value k
    * - root
      - c+3, square root only
-     - residual 10 * (X - (k/10)^2), Q and QM from k, root multiples
+     - residual 10 * (X - (k/10)^2), Q and QM from k, base 2S and its selection constants
    * - iterate
      - one per digit
      - digit selection, residual step, Q and QM update
    * - final
      - 1
-     - residual sign and zero, truncated quotient and sticky bit, remainder in BCD
+     - residual sign and zero, truncated quotient and sticky bit, 10w -+ 5d for a remainder
    * - remainder round
      - 1, remainder only
-     - round to nearest with ties to even
+     - round to nearest with ties to even, result in BCD
    * - request
      - until the grant
      - ``o_req`` asserted, record held
+
+The divisor and the dividend share one shifter, the divisor in the idle cycle and the dividend in the normalize cycle. The setup and root states share the recoding to signed digits and the computation of the selection constants.
 
 .. list-table:: Cycles from i_valid to o_valid with an immediate grant
    :header-rows: 1
@@ -444,25 +484,29 @@ The state that carries an operation through these steps is listed below.
 
    * - Register
      - Contents
-   * - ``state_r``, ``req_r``
-     - control state and the request, both reset
+   * - ``state_r``, ``req_r``, ``out_valid_r``
+     - control state, the request and ``o_valid``, all reset
    * - ``residual_r``
-     - 36 signed digits in -7 to 7
-   * - ``quotient_r``, ``quotient_minus_r``, ``pointer_r``
-     - Q, QM and the one-hot position of the next digit
-   * - ``divisor_r``, ``thresholds_r``
-     - the normalized divisor and the nine selection constants
+     - the dividend or radicand coefficient until the setup or root state, then 36 signed digits in -7 to 7
+   * - ``base_r``
+     - the normalized divisor, or 2S for a square root
+   * - ``res_coef_r``, ``quotient_minus_r``, ``pointer_r``
+     - Q, QM and the one-hot position of the next digit (Q is held in the coefficient register of the record until the final state, and QM holds 10w -+ 5d for the rounding cycle of a remainder)
+   * - ``thresholds_r``
+     - the nine selection constants
    * - ``count_r``
      - iterations left, 14 bits for the longest remainder
-   * - ``last_odd_r``, ``rem_value_r``, ``rem_odd_r``
-     - parity of the last quotient digit, truncated remainder and its quotient parity
+   * - ``last_odd_r``, ``rem_odd_r``, ``rem_negative_r``, ``twice_top_r``
+     - parity of the last quotient digit, parity of the truncated quotient, sign of w, and the digit and transfer of 10w -+ 5d above the frame
    * - ``res_*_r``
-     - the fields of the rounding record
+     - the fields of the rounding record, which drive ``o_rnd``
 
 Timing
 ~~~~~~
 
-The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit, the multiple steering and the signed-digit adder, and back into the residual register. The multiple bank starts from the registered base in parallel with the selection. In ``make synth`` (slow RVT libraries of ASAP7, before placement, ideal clock) this path is the slowest of the unit. It arrives at 2,465 ps and leaves 120 ps of slack against the 2,604 ps cycle.
+The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit and its h and l controls, the steering of two multiples and the signed-digit adder, and back into the residual register. The iteration result enters that register through the last mux level, after the loads of the earlier states. The multiples start from the registered base in parallel with the selection. In ``make synth-vdf_div`` (slow RVT libraries of ASAP7, before placement, ideal clock) this path is the slowest of the unit. It arrives at 2,506 ps and leaves 89 ps of slack against the 2,604 ps cycle. The next is the update of the square-root selection constants from the new Q, with 120 ps, whose result also enters its register through the last mux level. The rounding cycle of a remainder starts from registers and runs through a sign tree, one column sum and the BCD adder into ``res_coef_r``, with 410 ps of slack. The final cycle registers the step result in QM, so no path runs from the selection through the step into that adder.
+
+The unit has 33,746 cells (3,791 um^2) in ``make synth-vdf_div``, below the 40,000 cells of one layout partition, and is laid out whole.
 
 Rounding record
 ~~~~~~~~~~~~~~~
@@ -508,7 +552,7 @@ An exact quotient or root is delivered whole with sticky clear, and vdf_round re
 Request and flush
 ~~~~~~~~~~~~~~~~~
 
-``o_req`` comes from a register set on entry to the request state and is held until ``i_grant``. ``o_req_d128`` is the format of the held operation. A flush that covers the operation returns the unit to idle in the same cycle and masks ``o_req`` in that cycle, so the operation cannot be granted after it is flushed. The output register may still be valid in the flush cycle, and vdf_round removes that record.
+``o_req`` comes from a register set on entry to the request state and is held until ``i_grant``. ``o_req_d128`` is the format of the held operation. A flush that covers the operation returns the unit to idle in the same cycle and masks ``o_req`` in that cycle, so the operation cannot be granted after it is flushed. ``o_valid`` may still be set in the flush cycle, and vdf_round removes that record.
 
 Unit testbench
 ~~~~~~~~~~~~~~
