@@ -386,7 +386,7 @@ The residual is kept as signed decimal digits in -7 to 7, four bits each, in a f
      - -2
      - -1
 
-A step therefore subtracts or adds one of 5d and 10d and one of d and 2d. None of these multiples needs an adder. 10d is a shift by one digit, and every column of 2d and 5d is a BCD digit made from two digits of d: twice the digit less 10 when it reaches 10, plus one when the digit below is 5 or more, and 5 for an odd digit plus half the digit below. The multiples are formed from the registered base in parallel with the digit selection, which only steers them. Each column adds the shifted residual digit and the two signed multiple digits, so its sum lies in -25 to 25. The sum is split into a transfer in -2 to 2 and a digit in -5 to 5, and the digit plus the transfer from the column below is the new residual digit, again in -7 to 7. Every residual digit therefore depends only on its own column and the one below, and no iteration contains a carry chain.
+A step therefore subtracts or adds one of 5d and 10d and one of d and 2d. None of these multiples needs an adder. 10d is a shift by one digit, and every column of 2d and 5d is a BCD digit made from two digits of d. A column of 2d is twice its digit, less 10 when that reaches 10, plus one when the digit below is 5 or more. A column of 5d is 5 for an odd digit plus half the digit below, rounded down. The multiples are formed from the registered base in parallel with the digit selection, which only steers them. Each column adds the shifted residual digit and the two signed multiple digits, so its sum lies in -25 to 25. The sum is split into a transfer in -2 to 2 and a digit in -5 to 5, and the digit plus the transfer from the column below is the new residual digit, again in -7 to 7. Every residual digit therefore depends only on its own column and the one below, and no iteration contains a carry chain.
 
 Digit set and selection
 ~~~~~~~~~~~~~~~~~~~~~~~
