@@ -16,6 +16,7 @@ RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
 UNKNOWN = re.compile(r"^gate_reset: cycle \d+: (o_\w+) is \S+, not known", re.M)
 SEQ_CELL = re.compile(r"^\s*((?:DFF|SDF|ICG|DHL|DLL)\w*_ASAP7_75t_R)\s", re.M)
 COMB_LIBS = ["AO", "OA", "SIMPLE", "INVBUF"]
+MODEL_SOURCES = ["vdf_num.c", "vdf_codec.c", "vdf_ops.c", "vdf_elem.c"]
 
 
 def fail(message):
@@ -106,9 +107,32 @@ def result_of(output, name):
     return counts[0]
 
 
-def gate_reset(args, netlists, top_netlist, comb, seq):
+# expected results come from the reference model, through a small C driver
+def gate_vectors(args):
     out = os.path.join(args.build, "reset")
     os.makedirs(out, exist_ok=True)
+    driver = os.path.join(out, "gate_vectors")
+    sources = [os.path.join(ROOT, "dv", "model", name) for name in MODEL_SOURCES]
+    command = ["gcc", "-std=c11", "-O2", "-Wall", "-Wextra", "-Werror", "-I" + os.path.join(ROOT, "dv", "model"),
+               "-o", driver, os.path.join(GATE, "gate_vectors.c")] + sources + ["-lm"]
+    output, code, _ = run(command, os.path.join(out, "vectors-build.log"), args.timeout)
+    if code != 0:
+        print(output[-3000:])
+        fail("the vector driver did not build")
+    output, code, _ = run([driver], os.path.join(out, "vectors.log"), args.timeout)
+    lines = output.splitlines()[1:]
+    if code != 0 or not lines or any(len(line.split()) != 12 for line in lines):
+        print(output[-3000:])
+        fail("the vector driver failed or printed an unparsed line")
+    path = os.path.join(out, "gate_vectors.txt")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path, len(lines)
+
+
+def gate_reset(args, netlists, top_netlist, comb, seq):
+    out = os.path.join(args.build, "reset")
+    vectors, count = gate_vectors(args)
     image = os.path.join(out, "tb_gate_reset.vvp")
     units = [netlists[design] for design in netlists if design != "vdf_top"]
     command = ["iverilog", "-g2012", "-s", "tb_gate_reset", "-o", image,
@@ -120,14 +144,20 @@ def gate_reset(args, netlists, top_netlist, comb, seq):
         print(output[-3000:])
         return False
 
-    # with reset, every strobe must stay known
-    output, code, seconds = run(["vvp", "-n", image], os.path.join(out, "run.log"), args.timeout)
-    counts = result_of(output, "gate_reset")
-    ok = code == 0 and counts is not None and counts[0] > 0 and counts[1] == 0
-    named = sorted(set(UNKNOWN.findall(output)))
-    print(f"gate_reset: {'pass' if ok else 'FAIL'} in {seconds:.0f} s, "
-          f"{counts[0] if counts else 0} passed, {counts[1] if counts else 'no'} failed"
-          + (f", unknown {' '.join(named)}" if named else ""), flush=True)
+    # one reset cycle, then every strobe must stay known and every result match the model
+    output, code, seconds = run(["vvp", "-n", image, f"+vectors={vectors}"], os.path.join(out, "run.log"),
+                                args.timeout)
+    ok = code == 0
+    for name in ("gate_reset", "gate_ops"):
+        counts = result_of(output, name)
+        passed = counts is not None and counts[0] > 0 and counts[1] == 0
+        if name == "gate_ops":
+            passed = passed and f"gate_ops: {count} operations" in output
+        named = sorted(set(UNKNOWN.findall(output))) if name == "gate_reset" else []
+        print(f"{name}: {'pass' if passed else 'FAIL'} in {seconds:.0f} s, "
+              f"{counts[0] if counts else 0} passed, {counts[1] if counts else 'no'} failed"
+              + (f", unknown {' '.join(named)}" if named else ""), flush=True)
+        ok = ok and passed
     if not ok:
         print("\n".join(output.splitlines()[:20] + ["..."] + output.splitlines()[-6:]))
 
@@ -156,7 +186,7 @@ def unit_ports(unit, path):
     return [(direction, int(msb) + 1 if msb else 1, name) for direction, msb, name in PORT.findall(body)]
 
 
-# a unit alone: idle inputs, two reset cycles unless told, then every control output known for forty cycles
+# a unit alone: idle inputs, one reset cycle unless told, then every control output known for forty cycles
 def unit_bench(unit, ports):
     inputs = [(width, name) for direction, width, name in ports if direction == "input"]
     outputs = [(width, name) for direction, width, name in ports if direction == "output"]
@@ -179,7 +209,7 @@ def unit_bench(unit, ports):
                   "        failed = failed + 1;", "      end else passed = passed + 1;"]
     lines += ["    end", "    cycle = cycle + 1;", "  end", "", "  initial begin"]
     lines += [f"    {name} = 0;" for _, name in inputs if name not in ("i_clk", "i_rst_n")]
-    lines += ['    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 2;',
+    lines += ['    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;',
               '    i_rst_n = $test$plusargs("no_reset");', "    repeat (reset_cycles) @(posedge i_clk);",
               "    #1 i_rst_n = 1'b1;",
               "    repeat (40) @(negedge i_clk);", "    #1;",
@@ -288,7 +318,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(build, "gate"))
     parser.add_argument("--synth", action="append", default=[],
                         help="synthesis folder holding <design>/results, searched in order")
-    parser.add_argument("--only", choices=["reset", "top"])
+    parser.add_argument("--only", choices=["top"], help="top_smoke and --tests in Verilator instead of Icarus")
     parser.add_argument("--tests", nargs="+", default=["top_smoke"])
     parser.add_argument("--units", nargs="+", default=[], help="check these unit netlists alone instead of the block")
     parser.add_argument("--rtl", nargs="+", default=[], help="units taken from the RTL, for the top test only")
@@ -336,9 +366,9 @@ def main():
         fail(f"no Verilator model for {' '.join(sorted(used - modelled))}")
 
     results = []
-    if args.only in (None, "reset"):
+    if args.only != "top":
         results.append(gate_reset(args, netlists, top_netlist, comb, seq))
-    if args.only in (None, "top"):
+    else:
         results.append(gate_top(args, netlists, top_netlist, comb))
     print(f"gate: {'pass' if all(results) else 'FAIL'}", flush=True)
     return 0 if all(results) else 1

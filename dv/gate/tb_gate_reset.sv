@@ -3,9 +3,10 @@
 module tb_gate_reset;
   import vdf_pkg::*;
 
-  localparam logic [63:0] D64_ONE = 64'h2238_0000_0000_0001;
-  localparam logic [63:0] D64_TWO = 64'h2238_0000_0000_0002;
   localparam int WAIT_MAX = 200;
+  localparam reg_t SRC_A = 5'd1;
+  localparam reg_t SRC_B = 5'd2;
+  localparam reg_t SRC_C = 5'd3;
 
   logic                 clk;
   logic                 rst_n;
@@ -110,10 +111,14 @@ module tb_gate_reset;
   int  idle_cycles;
   bit  skip_reset;
   bit  skip_traffic;
+  string vector_path;
 
   int  cycle;
   int  passed;
   int  failed;
+  int  vectors;
+  int  ops_passed;
+  int  ops_failed;
 
   logic [15:0] reported;
 
@@ -123,6 +128,14 @@ module tb_gate_reset;
     if (failed <= 50 || (output_id >= 0 && !reported[output_id]))
       $display("gate_reset: cycle %0d: %0s", cycle, what);
     if (output_id >= 0) reported[output_id] = 1'b1;
+  endfunction
+
+  function automatic void op_check(bit ok, string what);
+    if (ok) ops_passed++;
+    else begin
+      ops_failed++;
+      $display("gate_ops: cycle %0d: %0s", cycle, what);
+    end
   endfunction
 
   function automatic void expect_known(string name, int output_id, logic [127:0] value, int width);
@@ -206,35 +219,36 @@ module tb_gate_reset;
   endtask
 
   // dispatch on the operation lane, holding valid until ready
-  task automatic send_op(logic [OPC_W-1:0] opcode, reg_t src_a, reg_t src_b, reg_t dst, tag_t tag);
+  task automatic send_op(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] format, logic [RND_W-1:0] rounding,
+                         reg_t dst, tag_t tag, int_t operand);
     int waited;
     @(negedge clk);
     op_valid = 1'b1;
     op_opcode = opcode;
-    op_format = 3'd0;
-    op_round = 3'd0;
-    op_src_a = src_a;
-    op_src_b = src_b;
-    op_src_c = '0;
+    op_format = format;
+    op_round = rounding;
+    op_src_a = SRC_A;
+    op_src_b = SRC_B;
+    op_src_c = SRC_C;
     op_dst = dst;
     op_tag = tag;
-    op_int = '0;
+    op_int = operand;
     waited = 0;
     while (op_ready !== 1'b1 && waited < WAIT_MAX) begin
       @(negedge clk);
       waited++;
     end
-    if (waited == WAIT_MAX) fail($sformatf("o_op_ready stayed low for tag %0d", tag));
+    if (waited == WAIT_MAX) op_check(1'b0, $sformatf("o_op_ready stayed low for tag %0d", tag));
     @(negedge clk);
     op_valid = 1'b0;
   endtask
 
-  task automatic send_mem(logic store, reg_t register, tag_t tag);
+  task automatic send_mem(logic store, logic wide, reg_t register, tag_t tag);
     int waited;
     @(negedge clk);
     mem_valid = 1'b1;
     mem_store = store;
-    mem_wide = 1'b0;
+    mem_wide = wide;
     mem_reg = register;
     mem_tag = tag;
     waited = 0;
@@ -242,107 +256,133 @@ module tb_gate_reset;
       @(negedge clk);
       waited++;
     end
-    if (waited == WAIT_MAX) fail($sformatf("o_mem_ready stayed low for tag %0d", tag));
+    if (waited == WAIT_MAX) op_check(1'b0, $sformatf("o_mem_ready stayed low for tag %0d", tag));
     @(negedge clk);
     mem_valid = 1'b0;
   endtask
 
-  task automatic send_load_data(tag_t tag, data_t data);
+  // load data arrives in one cycle and is reported in the next
+  task automatic load_data(tag_t tag, data_t data);
+    int waited;
     @(negedge clk);
     ld_valid = 1'b1;
     ld_tag = tag;
     ld_data = data;
     @(negedge clk);
     ld_valid = 1'b0;
+    waited = 0;
+    while (ldc_valid !== 1'b1 && waited < WAIT_MAX) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == WAIT_MAX) op_check(1'b0, $sformatf("no load report for tag %0d", tag));
+    else op_check(ldc_tag === tag, $sformatf("load report tag %0d, expected %0d", ldc_tag, tag));
   endtask
 
-  task automatic commit(tag_t tag);
+  // one tag on lane 0, or the next one on lane 1 as well
+  task automatic commit(tag_t tag, bit pair);
     @(negedge clk);
-    cmt_valid = 2'b01;
-    cmt_tag = {TAG_W'(0), tag};
+    cmt_valid = pair ? 2'b11 : 2'b01;
+    cmt_tag = {tag + TAG_W'(1), tag};
     @(negedge clk);
     cmt_valid = '0;
   endtask
 
-  task automatic wait_opc(tag_t tag, logic [63:0] want_int, bit check_int);
+  task automatic wait_opc(tag_t tag, int_t want_int);
     int waited;
     waited = 0;
     while (opc_valid !== 1'b1 && waited < WAIT_MAX) begin
       @(negedge clk);
       waited++;
     end
-    if (waited == WAIT_MAX) begin
-      fail($sformatf("no operation report for tag %0d", tag));
-      return;
-    end
-    if (opc_tag !== tag || opc_trap !== 1'b0 || opc_cause !== '0)
-      fail($sformatf("report tag %0d trap %b cause %0d, expected tag %0d without a trap", opc_tag, opc_trap,
-                     opc_cause, tag));
-    else if (check_int && opc_int !== want_int)
-      fail($sformatf("report of tag %0d carries %016h, expected %016h", tag, opc_int, want_int));
-    else passed++;
+    if (waited == WAIT_MAX) op_check(1'b0, $sformatf("no operation report for tag %0d", tag));
+    else
+      op_check(opc_tag === tag && opc_trap === 1'b0 && opc_cause === '0 && opc_int === want_int,
+               $sformatf("report tag %0d trap %b cause %0d int %016h, expected tag %0d int %016h", opc_tag,
+                         opc_trap, opc_cause, opc_int, tag, want_int));
   endtask
 
-  task automatic wait_ldc(tag_t tag);
-    int waited;
-    waited = 0;
-    while (ldc_valid !== 1'b1 && waited < WAIT_MAX) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (waited == WAIT_MAX) fail($sformatf("no load report for tag %0d", tag));
-    else if (ldc_tag !== tag) fail($sformatf("load report tag %0d, expected %0d", ldc_tag, tag));
-    else passed++;
-  endtask
-
-  task automatic wait_store(tag_t tag, data_t want);
+  task automatic wait_store(tag_t tag, logic wide, data_t want);
     int waited;
     waited = 0;
     while (st_valid !== 1'b1 && waited < WAIT_MAX) begin
       @(negedge clk);
       waited++;
     end
-    if (waited == WAIT_MAX) fail($sformatf("store of tag %0d never left", tag));
-    else if (st_tag !== tag || st_wide !== 1'b0 || st_data !== want)
-      fail($sformatf("store tag %0d wide %b data %032h, expected tag %0d data %032h", st_tag, st_wide, st_data, tag,
-                     want));
-    else passed++;
+    if (waited == WAIT_MAX) op_check(1'b0, $sformatf("store of tag %0d never left", tag));
+    else
+      op_check(st_tag === tag && st_wide === wide && st_data === want,
+               $sformatf("store tag %0d wide %b data %032h, expected tag %0d wide %b data %032h", st_tag, st_wide,
+                         st_data, tag, wide, want));
   endtask
 
-  // status read, then a load, an add of the loaded value to itself and two stores
-  task automatic traffic();
-    send_op(OP_SR_READ, 5'd0, 5'd0, 5'd0, 7'd0);
-    wait_opc(7'd0, 64'd0, 1'b1);
-    commit(7'd0);
+  // each line of the vector file is one operation: three loads, the operation and a store of its
+  // destination, each committed in order
+  task automatic operations(string path);
+    int file;
+    int fields;
+    logic [OPC_W-1:0] opcode;
+    logic [FMT_W-1:0] format;
+    logic [RND_W-1:0] rounding;
+    logic source_wide;
+    data_t source [3];
+    int_t operand;
+    data_t result;
+    int_t result_int;
+    int writes;
+    int result_wide;
+    tag_t tag;
+    reg_t dst;
 
-    send_mem(1'b0, 5'd1, 7'd1);
-    send_load_data(7'd1, data_t'(D64_ONE));
-    wait_ldc(7'd1);
-    commit(7'd1);
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      op_check(1'b0, $sformatf("cannot open %0s", path));
+      return;
+    end
+    tag = 7'd100;
+    dst = 5'd4;
+    while (!$feof(file)) begin
+      fields = $fscanf(file, "%h %h %h %h %h %h %h %h %h %h %h %h\n", opcode, format, rounding, source_wide,
+                       source[0], source[1], source[2], operand, result, result_int, writes, result_wide);
+      if (fields <= 0) break;
+      if (fields != 12) begin
+        op_check(1'b0, $sformatf("vector %0d has %0d fields", vectors, fields));
+        break;
+      end
+      vectors++;
 
-    send_op(OP_ADD, 5'd1, 5'd1, 5'd3, 7'd2);
-    wait_opc(7'd2, 64'd0, 1'b1);
-    commit(7'd2);
+      // sources, c first, with the load data returned youngest first
+      for (int k = 2; k >= 0; k--) send_mem(1'b0, source_wide, SRC_A + reg_t'(k), tag + TAG_W'(2 - k));
+      for (int k = 0; k < 3; k++) load_data(tag + TAG_W'(2 - k), source[k]);
+      commit(tag, 1'b1);
+      commit(tag + TAG_W'(2), 1'b0);
+      tag += TAG_W'(3);
 
-    send_mem(1'b1, 5'd1, 7'd3);
-    commit(7'd3);
-    wait_store(7'd3, data_t'(D64_ONE));
-
-    send_mem(1'b1, 5'd3, 7'd4);
-    commit(7'd4);
-    wait_store(7'd4, data_t'(D64_TWO));
-
+      // the operation, then a store of its result on the memory lane while it runs
+      send_op(opcode, format, rounding, dst, tag, operand);
+      if (writes != 0) send_mem(1'b1, 1'(result_wide), dst, tag + TAG_W'(1));
+      wait_opc(tag, result_int);
+      commit(tag, writes != 0);
+      if (writes != 0) wait_store(tag + TAG_W'(1), 1'(result_wide), result);
+      tag += TAG_W'(writes != 0 ? 2 : 1);
+      dst = (dst == 5'd31) ? 5'd4 : dst + 5'd1;
+    end
+    $fclose(file);
     repeat (idle_cycles) @(negedge clk);
   endtask
 
   initial begin
-    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 2;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
+    if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "gate_vectors.txt";
     if (!$value$plusargs("idle_cycles=%d", idle_cycles)) idle_cycles = 40;
     skip_reset = $test$plusargs("no_reset");
     skip_traffic = $test$plusargs("no_traffic");
     cycle = 0;
     passed = 0;
     failed = 0;
+    vectors = 0;
+    ops_passed = 0;
+    ops_failed = 0;
     reported = '0;
 
     // every flop starts at X, and reset is low from time zero unless it is skipped
@@ -365,11 +405,13 @@ module tb_gate_reset;
       else passed++;
     end
 
-    if (!skip_traffic) traffic();
+    if (!skip_traffic) operations(vector_path);
 
     $display("gate_reset: %0d cycles, reset for %0d, %0d idle", cycle, reset_cycles, idle_cycles);
     $display("gate_reset: %0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "gate_reset: %0d checks failed", failed);
+    $display("gate_ops: %0d operations", vectors);
+    $display("gate_ops: %0d passed, %0d failed", ops_passed, ops_failed);
+    if (failed > 0 || ops_failed > 0) $fatal(1, "%0d reset and %0d operation checks failed", failed, ops_failed);
     $finish;
   end
 
