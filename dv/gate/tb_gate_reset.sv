@@ -341,7 +341,8 @@ module tb_gate_reset;
     end
     tag = 7'd100;
     dst = 5'd4;
-    while (!$feof(file)) begin
+    // the first failure ends the run, because the later operations would only time out behind it
+    while (!$feof(file) && ops_failed == 0) begin
       fields = $fscanf(file, "%h %h %h %h %h %h %h %h %h %h %h %h\n", opcode, format, rounding, source_wide,
                        source[0], source[1], source[2], operand, result, result_int, writes, result_wide);
       if (fields <= 0) break;
