@@ -44,7 +44,7 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 | `make formal` | SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue |
 | `make formal-sim` | runs the proved properties as concurrent assertions in Verilator under random legal stimulus |
 | `make mutants` | applies each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs the test that catches it, or proves it equivalent with eqy |
-| `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through reset and a short traffic phase, then `top_smoke` on the netlists in Verilator (`GATE_FLAGS="--only reset"` runs the first part alone; not in CI) |
+| `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through one reset cycle and 18 operations on both lanes, whose reports, stores and final status register are compared with the reference model (`GATE_FLAGS="--only top"` runs `top_smoke` on the netlists in Verilator instead; not in CI) |
 | `make model-check` | checks the C reference model against Python's decimal module (not in CI) |
 | `make synth` | synthesizes every unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7, in parallel, then times each unit and the joined netlists of the whole block at the slow corner (not in CI) |
 
@@ -93,8 +93,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles), 0.887 (data at 15 cycles) | `make test` (ctrl_tput_fma, ctrl_tput_fma_load15) |
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
-| reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through reset and a short traffic phase, then `top_smoke` on the netlists in Verilator (`GATE_FLAGS="--only reset"` runs the first part alone; not in CI) |
-| `make model-check` |
+| reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
 | RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
@@ -102,7 +101,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
 | issue bound in vdf_issue | proved | the head issues within 122 cycles and every accepted operation within 983, when sources are ready within 2 cycles and the divider and elementary unit request within 103 (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 10,687 issues in vdf_issue, no assertion failed | `make formal-sim` |
-| whole-block netlist from X through two reset cycles | every control output known | 803 checks passed, 0 failed; the same run without reset is caught | `make gate` (`--only reset`) |
+| whole-block netlist from X through one reset cycle, then 18 operations on both lanes | every control output known, every result as the reference model | 4,445 output checks and 87 result checks passed, 0 failed, in 708 cycles; the same run without reset is caught | `make gate` |
 | mutants (deliberate test bugs), 52 rows over every unit, half in control logic | every mutant caught or proved equivalent, at most two waived | 50 caught by their tests, 1 proved equivalent with eqy, 1 waived | `make mutants` |
 
 ### Synthesis
@@ -144,8 +143,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, is never entered by any test. Its arm counts as covered only from the cycles before reset.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `make pnr` is not built.
-- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. It passed on a build with vdf_top, vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_retire and vdf_lsq as netlists of an earlier synthesis and the other units from RTL (`make gate` with `GATE_FLAGS="--only top --rtl ..."`).
-- In the gate-level check `o_mem_ready` is still X in the first cycle after a reset of one cycle, because the synthesized reset-to-one of its register does not resolve an X in that cycle. The check holds reset for two cycles, while the interface manual allows one.
+- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs the shorter Icarus test above on the whole netlist instead. It passed on a build with vdf_top, vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_retire and vdf_lsq as netlists of an earlier synthesis and the other units from RTL (`make gate` with `GATE_FLAGS="--only top --rtl ..."`).
 - `make test` runs longer than the ten minutes the requirements aim at. In a clean folder it took about 17 minutes on 8 cores beside other jobs, almost all of it the Verilator builds of the seven testbenches, which run one after another. The tests themselves run concurrently and take about 95 seconds. With `make coverage`, which builds the testbenches again, `.ci/run` took 48 minutes in a fresh clone on 8 cores, against the half hour the requirements aim at.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal.
