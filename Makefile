@@ -18,9 +18,10 @@ CTRL_TB_F := dv/ctrl/tb_ctrl.f
 .PHONY: top-tb unpack-tb round-tb mul-tb div-tb elem-tb ctrl-tb accuracy
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
-  $(ASAP7_LIB)/asap7sc7p5t_$(group))
+ASAP7_GROUPS := AO_RVT_%_nldm_211120.lib.gz INVBUF_RVT_%_nldm_220122.lib.gz OA_RVT_%_nldm_211120.lib.gz \
+  SIMPLE_RVT_%_nldm_211120.lib.gz SEQ_RVT_%_nldm_220123.lib
+SLOW_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_GROUPS)))
+FAST_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_GROUPS)))
 
 .PHONY: all lint elab test coverage formal formal-sim synth pnr gate model-check mutants clean
 
@@ -71,7 +72,8 @@ mutants: $(BUILD)
 # the whole block is then timed on the joined netlists
 SYNTH_UNITS := vdf_issue vdf_unpack vdf_add vdf_hold vdf_mul vdf_div vdf_elem vdf_cvt vdf_round vdf_retire vdf_lsq
 SYNTH_NETLIST = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-STA = VDF_LIBS="$(SLOW_LIBS)" VDF_SDC=syn/constraint.sdc sta -no_init -exit syn/report_timing.tcl
+STA = VDF_LIBS_WC="$(SLOW_LIBS)" VDF_LIBS_BC="$(FAST_LIBS)" VDF_SDC=$(ROOT)/syn/constraint.sdc \
+  sta -no_init -exit $(ROOT)/syn/report_timing.tcl
 
 synth: | $(BUILD)
 	rm -rf $(BUILD)/synth

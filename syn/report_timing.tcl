@@ -1,5 +1,11 @@
-foreach lib $::env(VDF_LIBS) {
-  read_liberty $lib
+# some FF cells carry arcs that the SS libraries lack, which is harmless here
+suppress_msg 1111
+
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(VDF_LIBS_$corner) {
+    read_liberty -corner $corner $lib
+  }
 }
 foreach netlist $::env(VDF_NETLIST) {
   read_verilog $netlist
@@ -7,11 +13,26 @@ foreach netlist $::env(VDF_NETLIST) {
 link_design $::env(VDF_DESIGN)
 read_sdc $::env(VDF_SDC)
 
-report_checks -path_delay max -digits 0
-report_checks -path_delay min -digits 0
-report_worst_slack -max -digits 0
-report_worst_slack -min -digits 0
-report_tns -digits 0
+# routed layout
+if {[info exists ::env(VDF_SPEF)]} {
+  set_propagated_clock [all_clocks]
+  read_spef $::env(VDF_SPEF)
+}
+
+foreach corner {WC BC} {
+  set scene [sta::find_scene $corner]
+  foreach check {setup hold} path {max min} {
+    set worst [expr {[sta::worst_slack_scene $scene $path] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $path] * 1e12}]
+    puts [format "corner %s %s worst %.0f total %.0f" $corner $check $worst $total]
+  }
+}
+
+report_checks -path_delay max -scenes WC -digits 0
+report_checks -path_delay min -scenes BC -digits 0
 
 # worst path per endpoint, for the per-unit summary
-report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint -format end -digits 0
+report_checks -path_delay max -scenes WC -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
+  -format end -digits 0
+report_checks -path_delay min -scenes BC -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
+  -format end -digits 0

@@ -2,17 +2,18 @@
 import re
 import sys
 
-ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+-?\d+\s+-?\d+\s+(-?\d+) \((?:MET|VIOLATED)\)")
-WORST = re.compile(r"^worst slack (max|min) (-?\d+)")
+CORNER = re.compile(r"^corner (WC|BC) (setup|hold) worst (-?\d+) total (-?\d+)$")
+ENDPOINT = re.compile(r"^(\S+) \(\S+\)\s+-?\d+\s+-?\d+\s+(-?\d+) \((?:MET|VIOLATED)\)$")
+SECTION = re.compile(r"^(max_delay/setup|min_delay/hold) group ")
 CELLS = re.compile(r"^\s+(\d+)\s+\S+ cells$")
 
 
-def read(path):
+def read(path, tool="synth summary"):
     try:
         with open(path) as handle:
             return handle.read()
     except OSError:
-        sys.exit(f"synth summary: missing {path}")
+        sys.exit(f"{tool}: missing {path}")
 
 
 def stat(folder, design):
@@ -27,39 +28,64 @@ def stat(folder, design):
     return cells[0], float(area.group(1))
 
 
-def timing(path):
-    text = read(path)
-    worst = dict(m.groups() for m in map(WORST.match, text.splitlines()) if m)
-    if "max" not in worst or "min" not in worst:
-        sys.exit(f"synth summary: no worst slack in {path}")
-    endpoints = [m.groups() for m in map(ENDPOINT.match, text.splitlines()) if m]
-    if not endpoints:
-        sys.exit(f"synth summary: no endpoint table in {path}")
-    return int(worst["max"]), int(worst["min"]), endpoints
+# setup endpoints are listed at WC and hold endpoints at BC
+def timing(path, tool="synth summary"):
+    slack = {}
+    endpoints = {"setup": [], "hold": []}
+    section = None
+    for line in read(path, tool).splitlines():
+        if match := CORNER.match(line):
+            corner, check, worst, total = match.groups()
+            slack[corner, check] = (int(worst), int(total))
+        elif match := SECTION.match(line):
+            section = "setup" if match.group(1).startswith("max") else "hold"
+        elif section and (match := ENDPOINT.match(line)):
+            endpoints[section].append((match.group(1), int(match.group(2))))
+    if len(slack) != 4:
+        sys.exit(f"{tool}: no slack for both checks at both corners in {path}")
+    if not endpoints["setup"] or not endpoints["hold"]:
+        sys.exit(f"{tool}: no endpoint tables in {path}")
+    return slack, endpoints
+
+
+def worst_per_unit(endpoints):
+    worst = {}
+    for name, slack in endpoints:
+        unit = name.split("/")[0] if "/" in name else "vdf_top"
+        if unit not in worst or slack < worst[unit][0]:
+            worst[unit] = (slack, name)
+    return worst
 
 
 def main(folder, units):
-    top_setup, top_hold, top_endpoints = timing(f"{folder}/timing.rpt")
-    in_top = {}
-    for name, slack in top_endpoints:
-        unit = name.split("/")[0] if "/" in name else "vdf_top"
-        if unit not in in_top or int(slack) < in_top[unit][0]:
-            in_top[unit] = (int(slack), name)
-    print("| Design | Cells | Area (um^2) | Setup slack alone (ps) | Hold slack alone (ps) "
-          "| Setup slack in vdf_top (ps) | Worst endpoint in vdf_top |")
-    print("|---|---|---|---|---|---|---|")
+    top_slack, top_endpoints = timing(f"{folder}/timing.rpt")
+    setup_in_top = worst_per_unit(top_endpoints["setup"])
+    hold_in_top = worst_per_unit(top_endpoints["hold"])
+    print("| Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) "
+          "| Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) | Worst setup endpoint in vdf_top |")
+    print("|---|---|---|---|---|---|---|---|")
     total_cells, total_area = 0, 0.0
     for design in units + ["vdf_top"]:
         cells, area = stat(folder, design)
-        setup, hold = ("", "") if design == "vdf_top" else timing(f"{folder}/{design}/timing.rpt")[:2]
+        setup, hold = "", ""
+        if design != "vdf_top":
+            slack = timing(f"{folder}/{design}/timing.rpt")[0]
+            setup, hold = slack["WC", "setup"][0], slack["BC", "hold"][0]
         instance = "u_" + design[len("vdf_"):] if design != "vdf_top" else "vdf_top"
-        slack, endpoint = in_top.get(instance, ("", ""))
+        top_setup, endpoint = setup_in_top.get(instance, ("", ""))
+        top_hold = hold_in_top.get(instance, ("", ""))[0]
         label = design if design != "vdf_top" else "vdf_top (glue, units as black boxes)"
-        print(f"| {label} | {cells} | {area:.0f} | {setup} | {hold} | {slack} | {endpoint} |")
+        print(f"| {label} | {cells} | {area:.0f} | {setup} | {hold} | {top_setup} | {top_hold} | {endpoint} |")
         total_cells += cells
         total_area += area
-    print(f"| whole block | {total_cells} | {total_area:.0f} | | | {top_setup} (hold {top_hold}) | |")
-    if top_setup < 0 or top_hold < 0:
+    print(f"| whole block | {total_cells} | {total_area:.0f} | | | | | |")
+
+    print("\n| Whole block | Setup worst (ps) | Setup total (ps) | Hold worst (ps) | Hold total (ps) |")
+    print("|---|---|---|---|---|")
+    for corner in ("WC", "BC"):
+        setup, hold = top_slack[corner, "setup"], top_slack[corner, "hold"]
+        print(f"| {corner} | {setup[0]} | {setup[1]} | {hold[0]} | {hold[1]} |")
+    if any(worst < 0 for worst, _ in top_slack.values()):
         print("synth: negative slack in vdf_top")
         return 1
     return 0
