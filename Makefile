@@ -72,8 +72,8 @@ mutants: $(BUILD)
 # the whole block is then timed on the joined netlists
 SYNTH_UNITS := vdf_issue vdf_unpack vdf_add vdf_hold vdf_mul vdf_div vdf_elem vdf_cvt vdf_round vdf_retire vdf_lsq
 SYNTH_NETLIST = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-STA = VDF_LIBS_WC="$(SLOW_LIBS)" VDF_LIBS_BC="$(FAST_LIBS)" VDF_SDC=$(ROOT)/syn/constraint.sdc \
-  sta -no_init -exit $(ROOT)/syn/report_timing.tcl
+STA_ENV = VDF_LIBS_WC="$(SLOW_LIBS)" VDF_LIBS_BC="$(FAST_LIBS)" VDF_SDC=$(ROOT)/syn/constraint.sdc
+STA = $(STA_ENV) sta -no_init -exit $(ROOT)/syn/report_timing.tcl
 
 synth: | $(BUILD)
 	rm -rf $(BUILD)/synth
@@ -98,16 +98,25 @@ synth-%: | $(BUILD)
 # PNR_PARTITIONS picks partitions, PNR_JOBS how many run at once
 PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq
 PNR_JOBS ?= 2
+PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
 
 pnr: | $(BUILD)
-	$(MAKE) -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARTITIONS))
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARTITIONS))
+	python3 syn/pnr_summary.py $(BUILD)/pnr $(PNR_PARTITIONS)
 
 pnr-%: | $(BUILD)
 	mkdir -p $(BUILD)/pnr/$*
+	git describe --always --dirty > $(BUILD)/pnr/$*/commit
 	cd $(BUILD)/pnr/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* WORK_HOME=$(BUILD)/pnr/$* \
 	  NUM_CORES=$(NPROC) route $(call PNR_LOG,$*) > $(BUILD)/pnr/$*/flow.log 2>&1
+	$(MAKE) pnr-timing-$*
+
+# the routed netlist with the extracted parasitics of the final report, at each corner
+pnr-timing-%:
+	VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef $(STA_ENV) \
+	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
 
 # gate-level checks on the netlists of make synth; GATE_SYNTH may list further synthesis folders, searched in order
 GATE_SYNTH ?= $(BUILD)/synth

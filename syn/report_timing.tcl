@@ -7,16 +7,28 @@ foreach corner {WC BC} {
     read_liberty -corner $corner $lib
   }
 }
-foreach netlist $::env(VDF_NETLIST) {
-  read_verilog $netlist
-}
-link_design $::env(VDF_DESIGN)
-read_sdc $::env(VDF_SDC)
 
-# routed layout
-if {[info exists ::env(VDF_SPEF)]} {
+# a routed layout is read from the flow's database with its extracted parasitics
+if {[info exists ::env(VDF_ODB)]} {
+  read_db $::env(VDF_ODB)
+  read_sdc $::env(VDF_SDC)
   set_propagated_clock [all_clocks]
   read_spef $::env(VDF_SPEF)
+
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    set pins [expr {[$net getITermCount] + [$net getBTermCount]}]
+    if {![$net isSpecial] && $pins > 1 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts "unrouted nets $unrouted"
+} else {
+  foreach netlist $::env(VDF_NETLIST) {
+    read_verilog $netlist
+  }
+  link_design $::env(VDF_DESIGN)
+  read_sdc $::env(VDF_SDC)
 }
 
 foreach corner {WC BC} {
