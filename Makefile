@@ -109,9 +109,23 @@ pnr-%: | $(BUILD)
 	mkdir -p $(BUILD)/pnr/$*
 	git describe --always --dirty > $(BUILD)/pnr/$*/commit
 	cd $(BUILD)/pnr/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* WORK_HOME=$(BUILD)/pnr/$* \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_GLUE=$(VDF_GLUE) WORK_HOME=$(BUILD)/pnr/$* \
 	  NUM_CORES=$(NPROC) route $(call PNR_LOG,$*) > $(BUILD)/pnr/$*/flow.log 2>&1
 	$(MAKE) pnr-timing-$*
+
+# the logic of vdf_top alone, moved out from between the units with the wires it touches as ports
+GLUE_RTL = $(BUILD)/pnr/vdf_glue/vdf_glue.v
+pnr-vdf_glue: VDF_GLUE = $(GLUE_RTL)
+pnr-vdf_glue: $(GLUE_RTL)
+$(GLUE_RTL): $(RTL) | $(BUILD)
+	mkdir -p $(@D)
+	yosys -q -l $(@D)/glue.log -p "read_slang -f $(RTL_F) --top vdf_top $(addprefix --blackboxed-module ,$(SYNTH_UNITS)); \
+	  hierarchy -check -top vdf_top; proc; memory; opt_clean; submod -name vdf_glue vdf_top/c:* vdf_top/c:u_* %d; \
+	  hierarchy -top vdf_glue; write_verilog -noattr $@"
+
+pnr-vdf_top:
+	@echo "pnr: vdf_top holds every unit, and its own logic is laid out as vdf_glue"
+	@false
 
 # the routed netlist with the extracted parasitics of the final report, at each corner
 pnr-timing-%:

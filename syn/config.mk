@@ -18,8 +18,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
+ifeq ($(VDF_GLUE),)
+export CORE_UTILIZATION = 50
+else
+# the glue of vdf_top, cut out by make pnr, has few cells and 2,764 port bits, so its pins set the die
+export VERILOG_FILES = $(VDF_GLUE)
+export DIE_AREA = 0 0 100 100
+export CORE_AREA = 5 5 95 95
+endif
 
 # The constant tables of vdf_elem are inferred as read-only memories, which map to logic.
 export SYNTH_MEMORY_MAX_BITS = 524288
