@@ -18,9 +18,10 @@ CTRL_TB_F := dv/ctrl/tb_ctrl.f
 .PHONY: top-tb unpack-tb round-tb mul-tb div-tb elem-tb ctrl-tb accuracy
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SLOW_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib, \
-  $(ASAP7_LIB)/asap7sc7p5t_$(group))
+ASAP7_GROUPS := AO_RVT_%_nldm_211120.lib.gz INVBUF_RVT_%_nldm_220122.lib.gz OA_RVT_%_nldm_211120.lib.gz \
+  SIMPLE_RVT_%_nldm_211120.lib.gz SEQ_RVT_%_nldm_220123.lib
+SLOW_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_GROUPS)))
+FAST_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_GROUPS)))
 
 .PHONY: all lint elab test coverage formal formal-sim synth pnr gate model-check mutants clean
 
@@ -71,7 +72,8 @@ mutants: $(BUILD)
 # the whole block is then timed on the joined netlists
 SYNTH_UNITS := vdf_issue vdf_unpack vdf_add vdf_hold vdf_mul vdf_div vdf_elem vdf_cvt vdf_round vdf_retire vdf_lsq
 SYNTH_NETLIST = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-STA = VDF_LIBS="$(SLOW_LIBS)" VDF_SDC=syn/constraint.sdc sta -no_init -exit syn/report_timing.tcl
+STA_ENV = VDF_LIBS_WC="$(SLOW_LIBS)" VDF_LIBS_BC="$(FAST_LIBS)" VDF_SDC=$(ROOT)/syn/constraint.sdc
+STA = $(STA_ENV) sta -no_init -exit $(ROOT)/syn/report_timing.tcl
 
 synth: | $(BUILD)
 	rm -rf $(BUILD)/synth
@@ -93,19 +95,42 @@ synth-%: | $(BUILD)
 	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
 
 # layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
-# PNR_PARTITIONS picks partitions, PNR_JOBS how many run at once
-PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq
+# the default partitions are the units and sub-modules under 40,000 cells in make synth, and PNR_JOBS run at once
+PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq vdf_mul_sum vdf_glue
 PNR_JOBS ?= 2
+PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
 
 pnr: | $(BUILD)
-	$(MAKE) -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARTITIONS))
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARTITIONS))
+	python3 syn/pnr_summary.py $(BUILD)/pnr $(PNR_PARTITIONS)
 
 pnr-%: | $(BUILD)
 	mkdir -p $(BUILD)/pnr/$*
+	git describe --always --dirty > $(BUILD)/pnr/$*/commit
 	cd $(BUILD)/pnr/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* WORK_HOME=$(BUILD)/pnr/$* \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_GLUE=$(VDF_GLUE) WORK_HOME=$(BUILD)/pnr/$* \
 	  NUM_CORES=$(NPROC) route $(call PNR_LOG,$*) > $(BUILD)/pnr/$*/flow.log 2>&1
+	$(MAKE) pnr-timing-$*
+
+# the logic of vdf_top alone, moved out from between the units with the wires it touches as ports
+GLUE_RTL = $(BUILD)/pnr/vdf_glue/vdf_glue.v
+pnr-vdf_glue: VDF_GLUE = $(GLUE_RTL)
+pnr-vdf_glue: $(GLUE_RTL)
+$(GLUE_RTL): $(RTL) | $(BUILD)
+	mkdir -p $(@D)
+	yosys -q -l $(@D)/glue.log -p "read_slang -f $(RTL_F) --top vdf_top $(addprefix --blackboxed-module ,$(SYNTH_UNITS)); \
+	  hierarchy -check -top vdf_top; proc; memory; opt_clean; submod -name vdf_glue vdf_top/c:* vdf_top/c:u_* %d; \
+	  hierarchy -top vdf_glue; write_verilog -noattr $@"
+
+pnr-vdf_top:
+	@echo "pnr: vdf_top holds every unit, and its own logic is laid out as vdf_glue"
+	@false
+
+# the routed netlist with the extracted parasitics of the final report, at each corner
+pnr-timing-%:
+	VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef $(STA_ENV) \
+	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
 
 # gate-level checks on the netlists of make synth; GATE_SYNTH may list further synthesis folders, searched in order
 GATE_SYNTH ?= $(BUILD)/synth
