@@ -10,7 +10,24 @@ NPROC ?= $(shell nproc)
 
 VERILATOR ?= verilator
 VFLAGS ?=
-VSIM := $(VERILATOR) --binary --assert --timing -j $(NPROC) -Wno-fatal --x-initial unique --x-assign unique $(VFLAGS)
+
+# Every testbench is built once, with line and cover-point coverage, for make test, coverage and accuracy.
+# Verilator only writes the C++, and the compile runs as a sub-make, so that the builds of several
+# testbenches share the job slots of the make that started them.
+COVER_FLAGS ?= --coverage-line --coverage-user
+COVER_SOURCES := dv/coverage/vdf_cover.cpp
+COVER_EXIT = -CFLAGS -DVDF_COVER_EXIT=$(1) -LDFLAGS -Wl,--wrap=$(1)
+VSIM := $(VERILATOR) --cc --exe --main --timing --assert -j $(NPROC) -Wno-fatal --x-initial unique --x-assign unique \
+  $(COVER_FLAGS) $(VFLAGS) $(COVER_SOURCES)
+
+# ccache serves the generated files that a mutant leaves unchanged; the shared cache sits in the main build
+OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_BASEDIR := $(ROOT)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+VCOMPILE = $(MAKE) $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC)) -C $(BUILD)/$(1) -f $(2).mk OBJCACHE=$(OBJCACHE) \
+  >>$(BUILD)/$(1)-tb.log 2>&1
 MODEL_C := $(wildcard dv/model/*.c)
 TOP_TB_F := dv/top/vdf_tb.f
 CTRL_TB_F := dv/ctrl/tb_ctrl.f
@@ -112,24 +129,30 @@ GATE_SYNTH ?= $(BUILD)/synth
 gate: | $(BUILD)
 	python3 dv/gate/run_gate.py --build $(BUILD)/gate $(addprefix --synth ,$(GATE_SYNTH)) $(GATE_FLAGS)
 
+COVER_DEPS := $(COVER_SOURCES)
+
 top-tb: $(BUILD)/top/vdf_tb
-$(BUILD)/top/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) dv/top/vdf_tb_dpi.cpp $(MODEL_C) | $(BUILD)
-	$(VSIM) -Idv/model -Idv/top -f $(RTL_F) -f $(TOP_TB_F) dv/top/vdf_tb_dpi.cpp $(MODEL_C) \
-	  --top-module vdf_tb_top -Mdir $(BUILD)/top -o vdf_tb >$(BUILD)/top-tb.log
+$(BUILD)/top/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) dv/top/vdf_tb_dpi.cpp $(MODEL_C) \
+  dv/coverage/vdf_cover.sv $(COVER_DEPS) | $(BUILD)
+	$(VSIM) -Idv/model -Idv/top -f $(RTL_F) -f $(TOP_TB_F) dv/top/vdf_tb_dpi.cpp $(MODEL_C) dv/coverage/vdf_cover.sv \
+	  $(call COVER_EXIT,vdf_tb_exit) --top-module vdf_tb_top -Mdir $(BUILD)/top -o vdf_tb >$(BUILD)/top-tb.log
+	$(call VCOMPILE,top,Vvdf_tb_top)
 
 unpack-tb: $(BUILD)/unpack/Vtb_unpack $(BUILD)/unpack/vectors.txt
 $(BUILD)/unpack/vectors.txt: dv/unit/unpack/gen_unpack_vectors.py | $(BUILD)
 	mkdir -p $(BUILD)/unpack
 	python3 $< --out $@
-$(BUILD)/unpack/Vtb_unpack: $(RTL) dv/unit/unpack/tb_unpack.sv dv/unit/unpack/tb_unpack.f | $(BUILD)
+$(BUILD)/unpack/Vtb_unpack: $(RTL) dv/unit/unpack/tb_unpack.sv dv/unit/unpack/tb_unpack.f $(COVER_DEPS) | $(BUILD)
 	$(VSIM) --top-module tb_unpack -Mdir $(BUILD)/unpack -f dv/unit/unpack/tb_unpack.f >$(BUILD)/unpack-tb.log
+	$(call VCOMPILE,unpack,Vtb_unpack)
 
 round-tb: $(BUILD)/round/Vtb_round $(BUILD)/round/vectors.txt
 $(BUILD)/round/vectors.txt: dv/unit/round/gen_round_vectors.py | $(BUILD)
 	mkdir -p $(BUILD)/round
 	python3 $< --out $@ --seed 1
-$(BUILD)/round/Vtb_round: $(RTL) dv/unit/round/tb_round.sv dv/unit/round/tb_round.f | $(BUILD)
+$(BUILD)/round/Vtb_round: $(RTL) dv/unit/round/tb_round.sv dv/unit/round/tb_round.f $(COVER_DEPS) | $(BUILD)
 	$(VSIM) --top-module tb_round -Mdir $(BUILD)/round -f dv/unit/round/tb_round.f >$(BUILD)/round-tb.log
+	$(call VCOMPILE,round,Vtb_round)
 
 # unit testbenches of the multiplier, divider and elementary unit
 define unit_tb
@@ -137,17 +160,21 @@ $(1)-tb: $$(BUILD)/$(1)/Vtb_$(1) $$(BUILD)/$(1)/vectors.txt
 $$(BUILD)/$(1)/vectors.txt: dv/unit/$(1)/gen_$(1)_vectors.py | $$(BUILD)
 	mkdir -p $$(BUILD)/$(1)
 	python3 $$< --out $$@ --seed 1
-$$(BUILD)/$(1)/Vtb_$(1): $$(RTL) $$(wildcard dv/unit/$(1)/*.sv) dv/unit/$(1)/tb_$(1).f | $$(BUILD)
-	$$(VSIM) --top-module tb_$(1) -Mdir $$(BUILD)/$(1) -f dv/unit/$(1)/tb_$(1).f >$$(BUILD)/$(1)-tb.log
+$$(BUILD)/$(1)/Vtb_$(1): $$(RTL) $$(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.cpp) dv/unit/$(1)/tb_$(1).f $$(COVER_DEPS) | $$(BUILD)
+	$$(VSIM) --top-module tb_$(1) -Mdir $$(BUILD)/$(1) -f dv/unit/$(1)/tb_$(1).f $(2) >$$(BUILD)/$(1)-tb.log
+	$$(call VCOMPILE,$(1),Vtb_$(1))
 endef
-$(foreach unit,mul div elem,$(eval $(call unit_tb,$(unit))))
+$(eval $(call unit_tb,mul,$(call COVER_EXIT,tb_mul_exit)))
+$(foreach unit,div elem,$(eval $(call unit_tb,$(unit))))
 
 accuracy: top-tb
 	python3 dv/accuracy/run_accuracy.py --build $(BUILD)/accuracy --tb $(BUILD)/top/vdf_tb
 
 ctrl-tb: $(BUILD)/ctrl/tb_ctrl
-$(BUILD)/ctrl/tb_ctrl: $(RTL) $(shell cat $(CTRL_TB_F)) $(wildcard dv/ctrl/*.svh) | $(BUILD)
-	$(VSIM) -Idv/ctrl -f $(RTL_F) -f $(CTRL_TB_F) --top-module tb_ctrl -Mdir $(BUILD)/ctrl -o tb_ctrl >$(BUILD)/ctrl-tb.log
+$(BUILD)/ctrl/tb_ctrl: $(RTL) $(shell cat $(CTRL_TB_F)) $(wildcard dv/ctrl/*.svh) $(COVER_DEPS) | $(BUILD)
+	$(VSIM) -Idv/ctrl -f $(RTL_F) -f $(CTRL_TB_F) $(call COVER_EXIT,ctrl_exit) --top-module tb_ctrl -Mdir $(BUILD)/ctrl \
+	  -o tb_ctrl >$(BUILD)/ctrl-tb.log
+	$(call VCOMPILE,ctrl,Vtb_ctrl)
 
 clean:
 	rm -rf $(BUILD)

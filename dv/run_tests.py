@@ -39,11 +39,11 @@ def read_times(path):
     return times
 
 
-def job_count():
-    value = os.environ.get("VDF_TEST_JOBS", "")
+def job_count(variable="VDF_TEST_JOBS"):
+    value = os.environ.get(variable, "")
     if value:
         if not value.isdigit() or int(value) < 1:
-            sys.exit(f"VDF_TEST_JOBS must be a positive integer, not {value!r}")
+            sys.exit(f"{variable} must be a positive integer, not {value!r}")
         return int(value)
     return len(os.sched_getaffinity(0)) or os.cpu_count() or 1
 
@@ -97,21 +97,23 @@ def main():
         return 1
     tests = [test for test in tests if not only or test[0] in only]
 
-    # builds, one at a time
-    for target in dict.fromkeys(test[1] for test in tests):
-        log = os.path.join(log_dir, f"build_{target}.log")
-        output, code, _ = run(f"make -s {target}", log, env)
-        if code != 0:
-            print(output.rstrip()[-3000:])
-            print(f"test: build of {target} failed, see {os.path.relpath(log, ROOT)}")
-            return 1
+    # builds, side by side in one make, so that their compiles share its job slots
+    targets = list(dict.fromkeys(test[1] for test in tests))
+    log = os.path.join(log_dir, "build.log")
+    output, code, _ = run(f"make -s -j{job_count('NPROC')} {' '.join(targets)}", log, env)
+    if code != 0:
+        print(output.rstrip()[-3000:])
+        print(f"test: build of {' '.join(targets)} failed, see {os.path.relpath(log, ROOT)} "
+              f"and the testbench logs in {os.path.relpath(build, ROOT)}")
+        return 1
 
     # simulations, longest recorded first
     times_path = os.path.join(log_dir, "times.txt")
     times = read_times(times_path)
     order = sorted(tests, key=lambda test: -times.get(test[0], float("inf")))
     pool = ThreadPoolExecutor(max_workers=job_count())
-    futures = {name: pool.submit(run, command, os.path.join(log_dir, name + ".log"), env)
+    futures = {name: pool.submit(run, f"{command} +verilator+coverage+file+{os.path.join(log_dir, name + '.dat')}",
+                                 os.path.join(log_dir, name + ".log"), env)
                for name, _, command in order}
 
     passed, failed, known_failed, fixed = [], [], [], []

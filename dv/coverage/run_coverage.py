@@ -14,17 +14,11 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.join("dv", "coverage")
 COVER_FILE = os.path.join(HERE, "vdf_cover.sv")
-EXIT_WRAPPER = os.path.join(HERE, "vdf_cover_exit.cpp")
 EXCLUSIONS = os.path.join(HERE, "exclusions.txt")
 RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
 COVER_NAME = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property", re.M)
 TARGET = 90.0
 TEST_TIMEOUT = 3600
-VFLAGS = "--coverage-line --coverage-user"
-
-# testbenches that leave through their own exit function, and extra sources of the build
-EXIT_FUNCTIONS = {"top-tb": "vdf_tb_exit", "ctrl-tb": "ctrl_exit", "mul-tb": "tb_mul_exit"}
-EXTRA_SOURCES = {"top-tb": [COVER_FILE]}
 
 # A statement line is a source line listed by a Verilator line or branch point, and it is hit when
 # such a point ran in any instance. A branch arm is either side of an if or ?: (the implicit else
@@ -107,31 +101,30 @@ def read_exclusions(rtl):
     return exclusions, errors
 
 
-def make_env(build):
+def make_env(testbenches):
     env = {key: value for key, value in os.environ.items()
-           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "VFLAGS")}
-    env["BUILD"] = build
+           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    env["BUILD"] = testbenches
     return env
 
 
-def build_target(build, target, rebuild):
-    flags = [VFLAGS] + EXTRA_SOURCES.get(target, [])
-    if target in EXIT_FUNCTIONS:
-        function = EXIT_FUNCTIONS[target]
-        flags += [f"-CFLAGS -DVDF_COVER_EXIT={function}", f"-LDFLAGS -Wl,--wrap={function}", EXIT_WRAPPER]
-    flags = " ".join(flags)
-    command = ["make", "-s"] + (["-B"] if rebuild else []) + \
-        [f"BUILD={build}", f"VFLAGS={flags}", target]
+def cpu_count():
+    return len(os.sched_getaffinity(0)) or os.cpu_count() or 1
+
+
+# the testbenches of make test are built with coverage, so make only builds what is out of date
+def build_targets(build, testbenches, targets):
+    command = ["make", "-s", f"-j{os.environ.get('NPROC') or cpu_count()}"] + targets
     start = time.time()
-    run = subprocess.run(command, cwd=ROOT, env=make_env(build), stdout=subprocess.PIPE,
+    run = subprocess.run(command, cwd=ROOT, env=make_env(testbenches), stdout=subprocess.PIPE,
                          stderr=subprocess.STDOUT, text=True)
-    with open(os.path.join(build, "logs", f"build-{target}.log"), "w") as handle:
+    with open(os.path.join(build, "logs", "build.log"), "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n" + run.stdout)
-    return target, run.returncode, time.time() - start
+    return run.returncode, time.time() - start
 
 
-def instrumented(build, target):
-    folder = os.path.join(build, target[:-len("-tb")])
+def instrumented(testbenches, target):
+    folder = os.path.join(testbenches, target[:-len("-tb")])
     makefiles = glob.glob(os.path.join(folder, "*_classes.mk"))
     if not makefiles:
         return False
@@ -139,7 +132,7 @@ def instrumented(build, target):
         return re.search(r"^VM_COVERAGE\s*=\s*1\s*$", handle.read(), re.M) is not None
 
 
-def run_test(build, test):
+def run_test(build, testbenches, test):
     name, _, command = test
     data = os.path.join(build, "data", name + ".dat")
     log = os.path.join(build, "logs", name + ".log")
@@ -148,7 +141,7 @@ def run_test(build, test):
     command = f"{command} +verilator+coverage+file+{data}"
     start = time.time()
     try:
-        run = subprocess.run(command, shell=True, cwd=ROOT, env=make_env(build), timeout=TEST_TIMEOUT,
+        run = subprocess.run(command, shell=True, cwd=ROOT, env=make_env(testbenches), timeout=TEST_TIMEOUT,
                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         output, code = run.stdout, run.returncode
     except subprocess.TimeoutExpired as error:
@@ -269,12 +262,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD", os.path.join(ROOT, "build")),
                                                         "coverage"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("VDF_TEST_JOBS") or cpu_count()))
     parser.add_argument("--no-build", action="store_true", help="reuse the instrumented testbenches")
     parser.add_argument("--no-run", action="store_true", help="report on the data of the last run")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
+    testbenches = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
     for folder in ("logs", "data", "annotated"):
         os.makedirs(os.path.join(build, folder), exist_ok=True)
     start = time.time()
@@ -296,17 +290,15 @@ def main():
         failures.append(f"no cover property found in {COVER_FILE}")
 
     # instrumented builds
-    targets = sorted({target for _, target, _ in tests}, key=lambda target: target != "top-tb")
+    targets = list(dict.fromkeys(target for _, target, _ in tests))
     if not args.no_build and not args.no_run:
-        with ThreadPoolExecutor(max_workers=min(4, len(targets))) as pool:
-            for target, code, seconds in pool.map(lambda target: build_target(build, target, True),
-                                                  targets):
-                say(f"build {target:10s} {'ok' if code == 0 else 'FAILED'} {seconds:7.1f} s")
-                if code:
-                    failures.append(f"build of {target} failed, see {build}/logs/build-{target}.log")
+        code, seconds = build_targets(build, testbenches, targets)
+        say(f"build {' '.join(targets)} {'ok' if code == 0 else 'FAILED'} {seconds:7.1f} s")
+        if code:
+            failures.append(f"build failed, see {build}/logs/build.log and the testbench logs in {testbenches}")
     for target in targets:
-        if not instrumented(build, target):
-            failures.append(f"{target} in {build} is not built with coverage")
+        if not instrumented(testbenches, target):
+            failures.append(f"{target} in {testbenches} is not built with coverage")
     if failures:
         for failure in failures:
             say(f"coverage: {failure}")
@@ -322,7 +314,7 @@ def main():
     if not args.no_run:
         order = sorted(tests, key=lambda test: -timing.get(test[0], 0.0))
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            for result in pool.map(lambda test: run_test(build, test), order):
+            for result in pool.map(lambda test: run_test(build, testbenches, test), order):
                 results.append(result)
                 verdict = "pass" if result["passed"] else ("known" if result["name"] in known else "FAIL")
                 print(f"{result['name']:28s} {verdict:6s} {result['checks']:8d} checks "

@@ -68,7 +68,7 @@ def prove_equivalent(tree, top):
     return "equivalent (eqy)" if proved else "survived (equivalence not proved)"
 
 
-def run_one(row, commands, build):
+def run_one(row, commands, build, makeflags):
     ident, path, number, old, new, test = row[:6]
     if test == "waived":
         return ident, "waived, " + row[6]
@@ -91,7 +91,7 @@ def run_one(row, commands, build):
         handle.writelines(lines)
     if test.startswith("eqy "):
         return ident, prove_equivalent(tree, test.split()[1])
-    env = dict(os.environ, BUILD=os.path.join(tree, "build"))
+    env = dict(os.environ, BUILD=os.path.join(tree, "build"), MAKEFLAGS=makeflags)
     target, command = commands[test]
     build_run = subprocess.run(f"make -s {target}", shell=True, cwd=tree, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -110,17 +110,35 @@ def run_one(row, commands, build):
     return ident, "survived"
 
 
+# The mutant builds join one job server, so that a late build can compile on the slots that
+# finished mutants leave free. Each make also runs one job of its own.
+def job_server(build, jobs):
+    path = os.path.join(build, "jobserver")
+    if os.path.exists(path):
+        os.remove(path)
+    os.mkfifo(path)
+    descriptor = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+    os.write(descriptor, b"+" * max(0, jobs - 1))
+    return descriptor, f"-j{jobs} --jobserver-auth=fifo:{path}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids, all rows with a test by default")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)) or os.cpu_count() or 1)
     args = parser.parse_args()
-    build = os.path.join(os.environ.get("BUILD", os.path.join(ROOT, "build")), "mutants")
+    main_build = os.environ.get("BUILD", os.path.join(ROOT, "build"))
+    build = os.path.join(main_build, "mutants")
     os.makedirs(build, exist_ok=True)
+
+    # the compiler cache of the main build serves every generated file that a mutant leaves unchanged
+    os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(main_build), "ccache"))
     commands = test_commands()
     rows = [row for row in load_rows() if row[5] and (not args.ids or row[0] in args.ids)]
+    descriptor, makeflags = job_server(build, args.jobs)
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, commands, build), rows))
+        results = list(pool.map(lambda row: run_one(row, commands, build, makeflags), rows))
+    os.close(descriptor)
     passed = failed = waived = 0
     for (ident, verdict), row in zip(results, rows):
         print(f"{ident} {row[1]}:{row[2]} {row[5] if row[5] != 'waived' else ''}: {verdict}")
