@@ -15,7 +15,7 @@ VFLAGS ?=
 # Verilator only writes the C++, and the compile runs as a sub-make, so that the builds of several
 # testbenches share the job slots of the make that started them.
 COVER_FLAGS ?= --coverage-line --coverage-user
-COVER_SOURCES := dv/coverage/vdf_cover.cpp
+COVER_SOURCES := dv/coverage/vdf_cover_reset.sv dv/coverage/vdf_cover.cpp
 COVER_EXIT = -CFLAGS -DVDF_COVER_EXIT=$(1) -LDFLAGS -Wl,--wrap=$(1)
 VSIM := $(VERILATOR) --cc --exe --main --timing --assert -j $(NPROC) -Wno-fatal --x-initial unique --x-assign unique \
   $(COVER_FLAGS) $(VFLAGS) $(COVER_SOURCES)

@@ -1,6 +1,16 @@
 #include "verilated.h"
 #include "verilated_cov.h"
 
+// Only the first release of reset zeroes the counters, because the blocks evaluated on the random
+// state before it would count arms that operation never reaches. Later resets are operation.
+extern "C" void vdf_cover_zero() {
+  static bool zeroed = false;
+  if (!zeroed) {
+    Verilated::threadContextp()->coveragep()->zero();
+    zeroed = true;
+  }
+}
+
 #ifdef VDF_COVER_EXIT
 #define VDF_JOIN(prefix, name) prefix##name
 #define VDF_SYMBOL(prefix, name) VDF_JOIN(prefix, name)
