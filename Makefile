@@ -13,12 +13,13 @@ VFLAGS ?=
 
 # Every testbench is built once, with line and cover-point coverage, for make test, coverage and accuracy.
 # Verilator only writes the C++, and the compile runs as a sub-make, so that the builds of several
-# testbenches share the job slots of the make that started them.
+# testbenches share the job slots of the make that started them. The generated files are compiled one
+# by one (no output groups) to spread them over the slots and to let ccache find the unchanged ones.
 COVER_FLAGS ?= --coverage-line --coverage-user
 COVER_SOURCES := dv/coverage/vdf_cover_reset.sv dv/coverage/vdf_cover.cpp
 COVER_EXIT = -CFLAGS -DVDF_COVER_EXIT=$(1) -LDFLAGS -Wl,--wrap=$(1)
-VSIM := $(VERILATOR) --cc --exe --main --timing --assert -j $(NPROC) -Wno-fatal --x-initial unique --x-assign unique \
-  $(COVER_FLAGS) $(VFLAGS) $(COVER_SOURCES)
+VSIM := $(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(NPROC) --output-groups 0 -Wno-fatal \
+  --x-initial unique --x-assign unique $(COVER_FLAGS) $(VFLAGS) $(COVER_SOURCES)
 
 # ccache serves the generated files that a mutant leaves unchanged; the shared cache sits in the main build
 OBJCACHE ?= $(shell command -v ccache)
@@ -129,11 +130,9 @@ GATE_SYNTH ?= $(BUILD)/synth
 gate: | $(BUILD)
 	python3 dv/gate/run_gate.py --build $(BUILD)/gate $(addprefix --synth ,$(GATE_SYNTH)) $(GATE_FLAGS)
 
-COVER_DEPS := $(COVER_SOURCES)
-
 top-tb: $(BUILD)/top/vdf_tb
 $(BUILD)/top/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) dv/top/vdf_tb_dpi.cpp $(MODEL_C) \
-  dv/coverage/vdf_cover.sv $(COVER_DEPS) | $(BUILD)
+  dv/coverage/vdf_cover.sv $(COVER_SOURCES) | $(BUILD)
 	$(VSIM) -Idv/model -Idv/top -f $(RTL_F) -f $(TOP_TB_F) dv/top/vdf_tb_dpi.cpp $(MODEL_C) dv/coverage/vdf_cover.sv \
 	  $(call COVER_EXIT,vdf_tb_exit) --top-module vdf_tb_top -Mdir $(BUILD)/top -o vdf_tb >$(BUILD)/top-tb.log
 	$(call VCOMPILE,top,Vvdf_tb_top)
@@ -142,7 +141,7 @@ unpack-tb: $(BUILD)/unpack/Vtb_unpack $(BUILD)/unpack/vectors.txt
 $(BUILD)/unpack/vectors.txt: dv/unit/unpack/gen_unpack_vectors.py | $(BUILD)
 	mkdir -p $(BUILD)/unpack
 	python3 $< --out $@
-$(BUILD)/unpack/Vtb_unpack: $(RTL) dv/unit/unpack/tb_unpack.sv dv/unit/unpack/tb_unpack.f $(COVER_DEPS) | $(BUILD)
+$(BUILD)/unpack/Vtb_unpack: $(RTL) dv/unit/unpack/tb_unpack.sv dv/unit/unpack/tb_unpack.f $(COVER_SOURCES) | $(BUILD)
 	$(VSIM) --top-module tb_unpack -Mdir $(BUILD)/unpack -f dv/unit/unpack/tb_unpack.f >$(BUILD)/unpack-tb.log
 	$(call VCOMPILE,unpack,Vtb_unpack)
 
@@ -150,7 +149,7 @@ round-tb: $(BUILD)/round/Vtb_round $(BUILD)/round/vectors.txt
 $(BUILD)/round/vectors.txt: dv/unit/round/gen_round_vectors.py | $(BUILD)
 	mkdir -p $(BUILD)/round
 	python3 $< --out $@ --seed 1
-$(BUILD)/round/Vtb_round: $(RTL) dv/unit/round/tb_round.sv dv/unit/round/tb_round.f $(COVER_DEPS) | $(BUILD)
+$(BUILD)/round/Vtb_round: $(RTL) dv/unit/round/tb_round.sv dv/unit/round/tb_round.f $(COVER_SOURCES) | $(BUILD)
 	$(VSIM) --top-module tb_round -Mdir $(BUILD)/round -f dv/unit/round/tb_round.f >$(BUILD)/round-tb.log
 	$(call VCOMPILE,round,Vtb_round)
 
@@ -160,7 +159,7 @@ $(1)-tb: $$(BUILD)/$(1)/Vtb_$(1) $$(BUILD)/$(1)/vectors.txt
 $$(BUILD)/$(1)/vectors.txt: dv/unit/$(1)/gen_$(1)_vectors.py | $$(BUILD)
 	mkdir -p $$(BUILD)/$(1)
 	python3 $$< --out $$@ --seed 1
-$$(BUILD)/$(1)/Vtb_$(1): $$(RTL) $$(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.cpp) dv/unit/$(1)/tb_$(1).f $$(COVER_DEPS) | $$(BUILD)
+$$(BUILD)/$(1)/Vtb_$(1): $$(RTL) $$(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.cpp) dv/unit/$(1)/tb_$(1).f $$(COVER_SOURCES) | $$(BUILD)
 	$$(VSIM) --top-module tb_$(1) -Mdir $$(BUILD)/$(1) -f dv/unit/$(1)/tb_$(1).f $(2) >$$(BUILD)/$(1)-tb.log
 	$$(call VCOMPILE,$(1),Vtb_$(1))
 endef
@@ -171,7 +170,7 @@ accuracy: top-tb
 	python3 dv/accuracy/run_accuracy.py --build $(BUILD)/accuracy --tb $(BUILD)/top/vdf_tb
 
 ctrl-tb: $(BUILD)/ctrl/tb_ctrl
-$(BUILD)/ctrl/tb_ctrl: $(RTL) $(shell cat $(CTRL_TB_F)) $(wildcard dv/ctrl/*.svh) $(COVER_DEPS) | $(BUILD)
+$(BUILD)/ctrl/tb_ctrl: $(RTL) $(shell cat $(CTRL_TB_F)) $(wildcard dv/ctrl/*.svh) $(COVER_SOURCES) | $(BUILD)
 	$(VSIM) -Idv/ctrl -f $(RTL_F) -f $(CTRL_TB_F) $(call COVER_EXIT,ctrl_exit) --top-module tb_ctrl -Mdir $(BUILD)/ctrl \
 	  -o tb_ctrl >$(BUILD)/ctrl-tb.log
 	$(call VCOMPILE,ctrl,Vtb_ctrl)
