@@ -97,8 +97,8 @@ def main():
         return 1
     tests = [test for test in tests if not only or test[0] in only]
 
-    # builds, side by side in one make, so that their compiles share its job slots
-    targets = list(dict.fromkeys(test[1] for test in tests))
+    # builds, side by side in one make, so that their compiles share its job slots; the largest starts first
+    targets = sorted(dict.fromkeys(test[1] for test in tests), key=lambda target: target != "top-tb")
     log = os.path.join(log_dir, "build.log")
     output, code, _ = run(f"make -s -j{job_count('NPROC')} {' '.join(targets)}", log, env)
     if code != 0:

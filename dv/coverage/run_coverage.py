@@ -290,7 +290,7 @@ def main():
         failures.append(f"no cover property found in {COVER_FILE}")
 
     # instrumented builds
-    targets = list(dict.fromkeys(target for _, target, _ in tests))
+    targets = sorted(dict.fromkeys(target for _, target, _ in tests), key=lambda target: target != "top-tb")
     if not args.no_build and not args.no_run:
         code, seconds = build_targets(build, testbenches, targets)
         say(f"build {' '.join(targets)} {'ok' if code == 0 else 'FAILED'} {seconds:7.1f} s")
