@@ -20,8 +20,9 @@ SNAP_DIGITS = 4
 
 # iteration counts: last antilog digit index, and log digits after the start index
 ITER_D64 = 21
-ITER_D128 = 40
-TERM_MAX = 40
+ITER_D128 = 39
+DIGIT_MAX = 5
+SERIES_FIRST = 14
 ITER_LOG_D64 = 24
 ITER_LOG_D128 = 42
 J_TABLE = 22
@@ -50,12 +51,16 @@ def log10(value):
     return CTX.divide(CTX.ln(value), LN10)
 
 
-# pass constants: ln 10 in digits 1..34 (times 10^-33) and 35..68 (times 10^-67), 1/ln 10 in
-# digits 1..34 (times 10^-34) and 35..68 (times 10^-68)
+# pass constants: ln 10 in digits 1..34 (times 10^-33) and 35..68 (times 10^-67)
 LN10_HI = floor_digits(LN10, 33)
 LN10_LO = floor_digits(LN10, 67) - LN10_HI * 10 ** 34
-INV_LN10_HI = floor_digits(CTX.divide(1, LN10), 34)
-INV_LN10_LO = floor_digits(CTX.divide(1, LN10), 68) - INV_LN10_HI * 10 ** 34
+
+# exp exponent estimate: six leading digits of x times 1/ln 10 truncated to six digits, with a
+# bias of 0.06 for a negative x, so that k is never one too large in magnitude for x > 0 and never
+# one too small for x < 0
+K_RECIPROCAL = floor_digits(CTX.divide(1, LN10), 6)
+K_X_DIGITS = 6
+K_BIAS = 6
 
 W_NEG_TEN_LN10 = fixed(-10 * LN10, FRAC, W_DIGITS, ROUND_HALF_EVEN)
 
@@ -73,10 +78,21 @@ def first_entries():
 
 FIRST = first_entries()
 
-# exp W terms 10^(j+1) ln(1 + e 10^-j)
-TERM = {(j, e): fixed(Decimal(10) ** (j + 1) * CTX.ln(1 + Decimal(e) / Decimal(10) ** j), FRAC,
-                      W_DIGITS, ROUND_HALF_EVEN)
-        for j in range(2, TERM_MAX + 1) for e in range(-9, 10)}
+# exp W term 10^(j+1) ln(1 + e 10^-j) = 10 e - c, where the fraction c is kept in a row register.
+# From SERIES_FIRST on, c is the exact quadratic term e^2 10^(1-j) / 2, and each later row is the
+# one before shifted right by a digit. Step 2 only takes digits -1 to 1.
+def row_term(j, e):
+    if j == SERIES_FIRST:
+        value = Decimal(e * e) / 2 * Decimal(10) ** (1 - j)
+    else:
+        value = 10 * e - Decimal(10) ** (j + 1) * CTX.ln(1 + Decimal(e) / Decimal(10) ** j)
+    assert 0 <= value < 1
+    return fixed(value, FRAC, FRAC, ROUND_HALF_EVEN)
+
+
+ROW = {(j, e): row_term(j, e)
+       for j in range(2, SERIES_FIRST + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
+       if e and (j > 2 or abs(e) == 1)}
 
 
 # log terms 10^j log(1 + e 10^-j) and the two series terms beyond J_TABLE, T format
@@ -152,7 +168,8 @@ def render():
     w("  // iteration counts and table extent")
     w(f"  localparam int ELEM_R_ITER_D64 = {ITER_D64};")
     w(f"  localparam int ELEM_R_ITER_D128 = {ITER_D128};")
-    w(f"  localparam int ELEM_R_TERM_MAX = {TERM_MAX};")
+    w(f"  localparam int ELEM_R_DIGIT_MAX = {DIGIT_MAX};")
+    w(f"  localparam int ELEM_R_SERIES_FIRST = {SERIES_FIRST};")
     w(f"  localparam int ELEM_R_ITER_LOG_D64 = {ITER_LOG_D64};")
     w(f"  localparam int ELEM_R_ITER_LOG_D128 = {ITER_LOG_D128};")
     w(f"  localparam int ELEM_R_J_TABLE = {J_TABLE};")
@@ -161,16 +178,26 @@ def render():
     w("")
     w(f"  typedef logic [{4 * W_DIGITS - 1}:0] elem_r_w_t;")
     w(f"  typedef logic [{4 * E_DIGITS - 1}:0] elem_r_e_t;")
+    w(f"  typedef logic [{4 * FRAC - 1}:0] elem_r_row_t;")
     w(f"  typedef logic [{4 * T_DIGITS - 1}:0] elem_r_t_t;")
     w("")
     w("  // pass constants")
     w(f"  localparam logic [135:0] ELEM_LN10_HI = {bcd(LN10_HI, 34)};")
     w(f"  localparam logic [135:0] ELEM_LN10_LO = {bcd(LN10_LO, 34)};")
-    w(f"  localparam logic [135:0] ELEM_INV_LN10_HI = {bcd(INV_LN10_HI, 34)};")
-    w(f"  localparam logic [135:0] ELEM_INV_LN10_LO = {bcd(INV_LN10_LO, 34)};")
+    w(f"  localparam int ELEM_R_K_X_DIGITS = {K_X_DIGITS};")
+    w(f"  localparam int ELEM_R_K_BIAS = {K_BIAS};")
     w(f"  localparam elem_r_w_t ELEM_R_W_NEG_TEN_LN10 = {bcd(W_NEG_TEN_LN10, W_DIGITS)};")
     w("")
 
+    w("  // multiples of the six-digit 1/ln 10 for the exponent estimate")
+    w("  function automatic logic [27:0] elem_r_k_multiple(logic [3:0] d);")
+    w("    case (d)")
+    for d in range(10):
+        w("      4'd%d: return 28'h%07d;" % (d, d * K_RECIPROCAL))
+    w("      default: return '0;")
+    w("    endcase")
+    w("  endfunction")
+    w("")
     w("  // exp first digit: E[2] with three fraction digits, and 100 ln E[2]")
     w("  function automatic logic [15:0] elem_r_first_e(logic [11:0] index);")
     w("    case (index)")
@@ -189,13 +216,13 @@ def render():
     w("  endfunction")
     w("")
 
-    w("  // exp W terms 10^(j+1) ln(1 + e 10^-j)")
-    w("  function automatic elem_r_w_t elem_r_term(logic [5:0] j, logic signed [4:0] e);")
-    w("    logic [10:0] key;")
+    w("  // exp row fractions c = 10 e - 10^(j+1) ln(1 + e 10^-j), the series term at the last j")
+    w("  function automatic elem_r_row_t elem_r_row(logic [3:0] j, logic signed [3:0] e);")
+    w("    logic [7:0] key;")
     w("    key = {j, e};")
     w("    case (key)")
-    for (j, e), term in sorted(TERM.items()):
-        w("      {6'd%d, 5'h%02x} : return %s;" % (j, e % 32, bcd(term, W_DIGITS)))
+    for (j, e), term in sorted(ROW.items()):
+        w("      {4'd%d, 4'h%x} : return %s;" % (j, e % 16, bcd(term, FRAC)))
     w("      default: return '0;")
     w("    endcase")
     w("  endfunction")
