@@ -40,13 +40,13 @@ module vdf_elem
   localparam int SHIFT_BIAS = 48;
   localparam int IN_FLIGHT = MUL_LAT_D64 + 1;
   localparam int K_DIGITS = 5;
+  localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
   localparam int HUGE_ADJ = 4;
-  localparam int PROD_TOP = PROD_DIGITS - 1;
 
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_DECODE,
-    ST_WAIT_K,
+    ST_ESTIMATE_K,
     ST_WAIT_M,
     ST_FIRST,
     ST_ITER,
@@ -65,7 +65,6 @@ module vdf_elem
   typedef enum logic [1:0] {
     CONST_LN10_HI,
     CONST_LN10_LO,
-    CONST_INV_LN10,
     OPERAND_NORM
   } pass_const_e;
 
@@ -107,7 +106,6 @@ module vdf_elem
   function automatic coef_t pass_operand(pass_const_e sel, coef_t norm);
     case (sel)
       CONST_LN10_LO: return ELEM_LN10_LO;
-      CONST_INV_LN10: return ELEM_INV_LN10_HI;
       OPERAND_NORM: return norm;
       default: return ELEM_LN10_HI;
     endcase
@@ -248,15 +246,76 @@ module vdf_elem
   assign grant_taken   = borrow_req_r && i_borrow_grant && !flush_hit;
   assign product_taken = i_pass_valid && in_flight_r[IN_FLIGHT-1] && !flush_hit;
 
-  // exponent estimate from the first pass
+  // Exponent estimate k = floor(|x| / ln 10), plus one for x > 0, from the six leading digits of
+  // x and six digits of 1/ln 10. The decode cycle sums the columns of the partial products and
+  // folds them twice into sum digits and carry bits, and the next cycle resolves them.
+  logic [4*K_COLUMNS-1:0] k_sum_nxt;
+  logic [4*K_COLUMNS-1:0] k_carry_nxt;
+  logic [4*K_COLUMNS-1:0] k_sum_r;
+  logic [4*K_COLUMNS-1:0] k_carry_r;
+  logic [4*K_COLUMNS-1:0] k_product;
   logic [4*K_DIGITS-1:0] k_floor;
   logic [4*K_DIGITS-1:0] k_digits;
   logic [EXP_W-1:0] k_value;
+  // the product never carries out of its columns
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic k_carry_out;
+  logic k_all_nine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic [5:0] column[K_COLUMNS];
+    logic [3:0] folded[K_COLUMNS];
+    logic [2:0] column_tens[K_COLUMNS];
+    logic [3:0] fold_sum;
+    for (int i = 0; i < K_COLUMNS; i++) column[i] = '0;
+    for (int m = 0; m < ELEM_R_K_X_DIGITS; m++) begin
+      logic [27:0] partial;
+      partial = elem_r_k_multiple(norm_r[4*(DIGITS-ELEM_R_K_X_DIGITS+m)+:4]);
+      for (int d = 0; d < 7; d++) column[m+d] = column[m+d] + 6'(partial[4*d+:4]);
+    end
+    for (int a = 0; a <= HUGE_ADJ; a++) begin
+      if (sign_r && adj_r == exp_t'(a)) column[9-a] = column[9-a] + 6'(ELEM_R_K_BIAS);
+    end
+    for (int i = 0; i < K_COLUMNS; i++) begin
+      column_tens[i] = 3'(column[i] / 6'd10);
+      folded[i] = 4'(column[i] - 6'(column_tens[i]) * 6'd10);
+    end
+    k_sum_nxt   = '0;
+    k_carry_nxt = '0;
+    for (int i = 0; i < K_COLUMNS; i++) begin
+      fold_sum = folded[i] + (i == 0 ? 4'd0 : 4'(column_tens[i-1]));
+      if (fold_sum >= 4'd10) begin
+        k_sum_nxt[4*i+:4] = fold_sum - 4'd10;
+        if (i < K_COLUMNS - 1) k_carry_nxt[4*(i+1)] = 1'b1;
+      end else begin
+        k_sum_nxt[4*i+:4] = fold_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DECODE) begin
+      k_sum_r   <= k_sum_nxt;
+      k_carry_r <= k_carry_nxt;
+    end
+  end
+
+  vdf_bcd_add #(
+      .NUM_DIGITS(K_COLUMNS)
+  ) u_k_add (
+      .i_x       (k_sum_r),
+      .i_y       (k_carry_r),
+      .i_carry   (1'b0),
+      .o_sum     (k_product),
+      .o_carry   (k_carry_out),
+      .o_all_nine(k_all_nine)
+  );
 
   always_comb begin
     k_floor = '0;
-    for (int d = 0; d <= HUGE_ADJ; d++) begin
-      if (adj_r == exp_t'(d)) k_floor = (4 * K_DIGITS)'(i_pass_prod >> (4 * (PROD_TOP - d)));
+    for (int a = 0; a <= HUGE_ADJ; a++) begin
+      if (adj_r == exp_t'(a)) k_floor = (4 * K_DIGITS)'(k_product >> (4 * (K_COLUMNS - 1 - a)));
     end
     k_digits = sign_r ? k_floor : bcd_increment(k_floor);
     k_value  = EXP_W'(bcd_value(k_digits));
@@ -364,11 +423,7 @@ module vdf_elem
           addend =
               place(prod_t'(norm_r), -SHIFT_W'(adj_r + exp_t'(ELEM_R_FRAC - DIGITS + 2)), sign_r);
           if (!adj_r[EXP_W-1]) begin
-            pass_load = 1'b1;
-            pass_count_nxt = SLOT_W'(1);
-            pass_a_nxt[0] = CONST_INV_LN10;
-            pass_b_nxt[0] = mul_b_t'(norm_r >> (4 * (DIGITS - MUL_B_DIGITS)));
-            state_nxt = ST_WAIT_K;
+            state_nxt = ST_ESTIMATE_K;
           end else begin
             scale_nxt = '0;
             state_nxt = ST_FIRST;
@@ -393,20 +448,18 @@ module vdf_elem
         end
       end
 
-      ST_WAIT_K: begin
-        if (product_taken) begin
-          scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
-          pass_load = 1'b1;
-          pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
-          pass_b_nxt[0] = mul_b_t'(k_digits);
-          pass_shift_nxt[0] = SHIFT_W'(32 - ELEM_R_FRAC);
-          pass_neg_nxt[0] = !sign_r;
-          pass_a_nxt[1] = CONST_LN10_LO;
-          pass_b_nxt[1] = mul_b_t'(k_digits);
-          pass_shift_nxt[1] = SHIFT_W'(66 - ELEM_R_FRAC);
-          pass_neg_nxt[1] = !sign_r;
-          state_nxt = ST_WAIT_M;
-        end
+      ST_ESTIMATE_K: begin
+        scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
+        pass_load = 1'b1;
+        pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
+        pass_b_nxt[0] = mul_b_t'(k_digits);
+        pass_shift_nxt[0] = SHIFT_W'(32 - ELEM_R_FRAC);
+        pass_neg_nxt[0] = !sign_r;
+        pass_a_nxt[1] = CONST_LN10_LO;
+        pass_b_nxt[1] = mul_b_t'(k_digits);
+        pass_shift_nxt[1] = SHIFT_W'(66 - ELEM_R_FRAC);
+        pass_neg_nxt[1] = !sign_r;
+        state_nxt = ST_WAIT_M;
       end
 
       ST_WAIT_M: begin
@@ -484,6 +537,7 @@ module vdf_elem
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (iter_clear),
+      .i_d128     (d128),
       .i_add_valid(add_valid),
       .i_addend   (addend),
       .i_first    (iter_first),

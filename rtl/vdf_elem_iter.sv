@@ -9,6 +9,7 @@ module vdf_elem_iter
     input logic i_rst_n,
 
     input logic                           i_clear,
+    input logic                           i_d128,
     input logic                           i_add_valid,
     input elem_r_w_t                      i_addend,
     input logic                           i_first,
@@ -28,7 +29,7 @@ module vdf_elem_iter
   localparam int W_BITS = 4 * WD;
   localparam int E_BITS = 4 * ED;
   localparam int FIRST_DIGITS = 3;
-  localparam int SELECT_DIGITS = 4;
+  localparam int ROWS = 2 * ELEM_R_DIGIT_MAX;
 
   function automatic elem_r_e_t nines_e(elem_r_e_t value);
     elem_r_e_t result;
@@ -59,9 +60,9 @@ module vdf_elem_iter
   endfunction
 
   // digit-serial helpers on short fields
-  function automatic logic [4*SELECT_DIGITS-1:0] leading_sum(elem_r_w_t sum, logic [WD-1:0] carry,
-                                                             int count);
-    logic [4*SELECT_DIGITS-1:0] result;
+  function automatic logic [4*FIRST_DIGITS-1:0] leading_sum(elem_r_w_t sum, logic [WD-1:0] carry,
+                                                            int count);
+    logic [4*FIRST_DIGITS-1:0] result;
     logic [4:0] digit;
     logic ripple;
     result = '0;
@@ -83,23 +84,29 @@ module vdf_elem_iter
 
   // digit selection from the leading digits
   logic        [  11:0] first_index;
-  // the last digit only carries into the tenths
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  15:0] select_field;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [   7:0] select_int;
+  logic        [   4:0] lead_tens;
+  logic        [   4:0] lead_units;
+  logic        [   4:0] lead_tenths;
+  logic        [   4:0] lead_hundredths;
+  logic                 round_up;
+  logic        [   6:0] lead_value;
   logic signed [   4:0] digit;
 
-  assign first_index  = leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS) [11:0];
-  assign select_field = leading_sum(w_sum_r, w_carry_r, SELECT_DIGITS);
+  assign first_index = leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS);
+
+  // each position as sum digit plus carry bit, 0 to 10, without the carry from below
+  assign lead_tens = {1'b0, w_sum_r[4*(WD-1)+:4]} + 5'(w_carry_r[WD-1]);
+  assign lead_units = {1'b0, w_sum_r[4*(WD-2)+:4]} + 5'(w_carry_r[WD-2]);
+  assign lead_tenths = {1'b0, w_sum_r[4*(WD-3)+:4]} + 5'(w_carry_r[WD-3]);
+  assign lead_hundredths = {1'b0, w_sum_r[4*(WD-4)+:4]} + 5'(w_carry_r[WD-4]);
+
+  // rounds up when the tenths and hundredths reach 0.50
+  assign round_up = lead_tenths >= 5'd5 || (lead_tenths == 5'd4 && lead_hundredths == 5'd10);
 
   always_comb begin
-    select_int = 8'(10 * int'(select_field[15:12]) + int'(select_field[11:8]));
-    if (select_field[15:12] >= 4'd5) select_int = select_int - 8'sd100;
-    if (select_field[7:4] >= 4'd5) select_int = select_int + 8'sd1;
-    if (select_int > 8'sd9) digit = 5'sd9;
-    else if (select_int < -8'sd9) digit = -5'sd9;
-    else digit = 5'(select_int);
+    lead_value = 7'(lead_tens == 5'd10 ? 5'd0 : lead_tens) * 7'd10 + 7'(lead_units) + 7'(round_up);
+    if (lead_value >= 7'd100) lead_value = lead_value - 7'd100;
+    digit = lead_value >= 7'd50 ? 5'(lead_value - 7'd100) : 5'(lead_value);
   end
 
   // log step: W = 10 (W + e) + e W 10^(1-j), the multiple formed from the sum digits and the
@@ -157,6 +164,45 @@ module vdf_elem_iter
     end
   end
 
+  // Rows of the next step are loaded while this step runs, so the digit only selects one. The
+  // term 10 e goes to the tens digit as -e modulo 10 and the row fraction c is added.
+  elem_r_row_t row_r[ROWS];
+  elem_r_row_t row_nxt[ROWS];
+  logic [ITER_INDEX_W-1:0] row_index;
+  logic row_load;
+  logic [ROWS-1:0] row_select;
+  elem_r_row_t step_row;
+  elem_r_w_t step_term;
+
+  function automatic logic signed [3:0] row_digit(int row);
+    return row < ELEM_R_DIGIT_MAX ? 4'(row - ELEM_R_DIGIT_MAX) : 4'(row - ELEM_R_DIGIT_MAX + 1);
+  endfunction
+
+  assign row_load  = i_first || i_step;
+  assign row_index = i_first ? ITER_INDEX_W'(2) : i_index + 1'b1;
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      if (row_index <= ITER_INDEX_W'(ELEM_R_SERIES_FIRST)) begin
+        row_nxt[r] = elem_r_row(4'(row_index), row_digit(r));
+      end else begin
+        row_nxt[r] = row_r[r] >> 4;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_load) row_r <= row_nxt;
+  end
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) row_select[r] = digit == 5'(row_digit(r));
+    step_row = '0;
+    for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_r[r];
+    step_term = elem_r_w_t'(step_row);
+    step_term[4*(WD-1)+:4] = digit[4] ? 4'(-digit) : (digit == '0 ? 4'd0 : 4'(5'd10 - digit));
+  end
+
   // next remainder
   always_comb begin
     w_update = i_add_valid || i_first || i_step || i_log_step;
@@ -170,8 +216,7 @@ module vdf_elem_iter
       {w_carry_nxt, w_sum_nxt} =
           cs_add(w_sum_nxt, w_carry_nxt, elem_r_first_term(first_index), 1'b1);
     end else if (i_step) begin
-      {w_carry_nxt, w_sum_nxt} =
-          cs_add(w_sum_nxt, w_carry_nxt, elem_r_term(6'(i_index), digit), 1'b1);
+      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, step_term, 1'b0);
     end else if (i_log_step) begin
       {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, digit_term, 1'b0);
       {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, units_term, log_negative);
@@ -223,7 +268,8 @@ module vdf_elem_iter
     if (i_settle) w_final_r <= w_resolved;
   end
 
-  // E + E*L is taken as E + L, which leaves an error of (1-E)*L
+  // E + E*L is taken as E + L, which leaves an error of (1-E)*L. The shift is J+1, fixed by the
+  // format.
   elem_r_e_t correction;
 
   always_comb begin
@@ -233,120 +279,164 @@ module vdf_elem_iter
       if (w_final_r[W_BITS-1-:4] >= 4'd5) extended[W_BITS+4*i+:4] = 4'd9;
       else extended[W_BITS+4*i+:4] = 4'd0;
     end
-    correction = E_BITS'(extended >> (4 * int'(i_index)));
+    correction = i_d128 ? E_BITS'(extended >> (4 * (ELEM_R_ITER_D128 + 1))) :
+        E_BITS'(extended >> (4 * (ELEM_R_ITER_D64 + 1)));
   end
 
-  // product E, one iteration behind the digit
-  elem_r_e_t                      e_r;
-  logic                           e_pending_r;
-  logic signed [             4:0] e_digit_r;
-  logic        [ITER_INDEX_W-1:0] e_index_r;
-  logic        [      E_BITS+3:0] e_shifted;
-  elem_r_e_t                      multiple_ten;
-  elem_r_e_t                      multiple_five;
-  elem_r_e_t                      multiple_two;
-  elem_r_e_t                      multiple_one;
-  elem_r_e_t                      big_term;
-  elem_r_e_t                      small_term;
-  logic                           big_negative;
-  logic                           small_negative;
-  logic        [             4:0] magnitude;
-  elem_r_e_t                      partial_sum;
-  elem_r_e_t                      partial_carry;
-  elem_r_e_t                      e_nxt;
-  // the sum wraps modulo the register width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           e_carry_out;
-  logic                           e_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Product E, one iteration behind the digit, in carry-save form so that no carry chain sits in
+  // the step. Digits 0 to 43 hold a BCD sum digit and a carry bit. The integer digit T is kept
+  // exact in two's complement, from -1 to 2, because a carry still pending in the lower digits
+  // would otherwise wrap it to 9 and corrupt the multiple.
+  localparam int LD = ED - 1;
+  localparam int L_BITS = 4 * LD;
 
-  // E shifted right by index-1 digits keeps one extra digit for the multiples
-  assign e_shifted = {e_r, 4'd0} >> (4 * int'(e_index_r));
+  elem_r_e_t                      e_sum_r;
+  logic        [          LD-1:0] e_carry_r;
+  logic                           e_pending_r;
+  logic        [ITER_INDEX_W-1:0] e_index_r;
+  logic                           e_big_r;
+  logic                           e_one_r;
+  logic                           e_two_r;
+  logic                           e_small_neg_r;
+  logic        [             3:0] e_magnitude_r;
+  logic                           e_negative_r;
+  logic signed [             3:0] e_top;
+  logic        [      L_BITS+3:0] e_guard;
+  logic        [          LD-1:0] e_carry_shifted;
+  logic        [      L_BITS-1:0] multiple_five;
+  logic        [      L_BITS-1:0] multiple_two;
+  logic        [      L_BITS-1:0] multiple_one;
+  logic        [      L_BITS-1:0] top_term;
+  logic                           top_neg;
+  elem_r_e_t                      step_sum;
+  logic        [          LD-1:0] step_carry;
+
+  // digit decode for the next E step
+  logic        [             3:0] digit_magnitude;
+
+  assign digit_magnitude = digit[4] ? 4'(-digit) : 4'(digit);
+
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      e_index_r <= i_index;
+      e_big_r <= digit_magnitude >= 4'd3;
+      e_one_r <= digit_magnitude == 4'd1 || digit_magnitude == 4'd4;
+      e_two_r <= digit_magnitude == 4'd2 || digit_magnitude == 4'd3;
+      e_small_neg_r <= digit[4] ^ (digit_magnitude >= 4'd3);
+      e_magnitude_r <= digit_magnitude;
+      e_negative_r <= digit[4];
+    end
+  end
+
+  assign e_top = e_sum_r[4*LD+:4];
+
+  // lower sum digits shifted right by j, with one digit below for the multiples
+  assign e_guard = {e_sum_r[L_BITS-1:0], 4'd0} >> (4 * e_index_r);
+  assign e_carry_shifted = e_carry_r >> e_index_r;
 
   always_comb begin
-    multiple_ten = e_shifted[E_BITS-1:0];
-    multiple_one = e_shifted[E_BITS+3:4];
-    for (int i = 0; i < ED; i++) begin
+    multiple_one = e_guard[L_BITS+3:4];
+    for (int i = 0; i < LD; i++) begin
       logic upper_odd;
-      upper_odd = e_shifted[4*(i+1)];
-      multiple_five[4*i+:4] = (e_shifted[4*i+:4] >> 1) + (upper_odd ? 4'd5 : 4'd0);
+      upper_odd = e_guard[4*(i+1)];
+      multiple_five[4*i+:4] = (e_guard[4*i+:4] >> 1) + (upper_odd ? 4'd5 : 4'd0);
     end
-    for (int i = 0; i < ED; i++) begin
+    for (int i = 0; i < LD; i++) begin
       logic [4:0] twice;
       logic lower_carry;
-      twice = {e_shifted[4*(i+1)+:4], 1'b0};
-      lower_carry = e_shifted[4*i+:4] >= 4'd5;
+      twice = {e_guard[4*(i+1)+:4], 1'b0};
+      lower_carry = e_guard[4*i+:4] >= 4'd5;
       multiple_two[4*i+:4] = (twice >= 5'd10 ? 4'(twice - 5'd10) : twice[3:0]) + 4'(lower_carry);
     end
   end
 
-  // digit as a sum of a multiple of five and one of -2..2
+  // e T 10^(44-j), at most 10 in magnitude
   always_comb begin
-    magnitude = e_digit_r[4] ? 5'(-e_digit_r) : 5'(e_digit_r);
-    big_negative = e_digit_r[4];
-    small_negative = e_digit_r[4];
-    big_term = '0;
-    small_term = '0;
-    if (i_correct) begin
-      big_negative = 1'b0;
-      small_negative = 1'b0;
-      big_term = correction;
-    end else
-      case (magnitude)
-        5'd1: small_term = multiple_one;
-        5'd2: small_term = multiple_two;
-        5'd3: begin
-          big_term = multiple_five;
-          small_term = multiple_two;
-          small_negative = !e_digit_r[4];
-        end
-        5'd4: begin
-          big_term = multiple_five;
-          small_term = multiple_one;
-          small_negative = !e_digit_r[4];
-        end
-        5'd5: big_term = multiple_five;
-        5'd6: begin
-          big_term   = multiple_five;
-          small_term = multiple_one;
-        end
-        5'd7: begin
-          big_term   = multiple_five;
-          small_term = multiple_two;
-        end
-        5'd8: begin
-          big_term = multiple_ten;
-          small_term = multiple_two;
-          small_negative = !e_digit_r[4];
-        end
-        5'd9: begin
-          big_term = multiple_ten;
-          small_term = multiple_one;
-          small_negative = !e_digit_r[4];
-        end
-        default: ;
-      endcase
+    logic [3:0] top_magnitude;
+    logic [4:0] product;
+    logic [7:0] product_digits;
+    top_magnitude = e_top[3] ? 4'(-e_top) : 4'(e_top);
+    product = 5'(e_magnitude_r) * 5'(top_magnitude);
+    product_digits = product >= 5'd10 ? {4'd1, 4'(product - 5'd10)} : {4'd0, product[3:0]};
+    top_term = L_BITS'({product_digits, {L_BITS{1'b0}}} >> (4 * e_index_r));
+    top_neg = product != '0 && (e_negative_r ^ e_top[3]);
   end
 
-  // three operands to two, then one carry chain
+  // S + H + e (S + H) 10^-j: six digit vectors summed per digit (at most 50), then the tens
+  // folded into the next digit, which leaves a carry bit. Each negated vector lowers T by one.
   always_comb begin
-    elem_r_e_t big_operand;
-    elem_r_e_t small_operand;
-    big_operand = big_negative ? nines_e(big_term) : big_term;
-    small_operand = small_negative ? nines_e(small_term) : small_term;
-    partial_carry = '0;
-    partial_carry[3:0] = 4'(big_negative);
+    logic big_neg;
+    logic small_neg;
+    logic carry_neg;
+    logic [3:0] big_digit;
+    logic [3:0] small_digit;
+    logic [3:0] carry_digit;
+    logic [3:0] top_digit;
+    logic [5:0] total;
+    logic [2:0] high_digit[LD];
+    logic [3:0] low_digit[LD];
+    logic [4:0] folded;
+    logic top_carry;
+    big_neg   = e_big_r && e_negative_r;
+    small_neg = (e_one_r || e_two_r) && e_small_neg_r;
+    carry_neg = e_negative_r && e_magnitude_r != '0;
+    for (int i = 0; i < LD; i++) begin
+      big_digit   = e_big_r ? multiple_five[4*i+:4] : 4'd0;
+      small_digit = e_one_r ? multiple_one[4*i+:4] : (e_two_r ? multiple_two[4*i+:4] : 4'd0);
+      carry_digit = e_carry_shifted[i] ? e_magnitude_r : 4'd0;
+      top_digit   = top_term[4*i+:4];
+      if (big_neg) big_digit = 4'd9 - big_digit;
+      if (small_neg) small_digit = 4'd9 - small_digit;
+      if (carry_neg) carry_digit = 4'd9 - carry_digit;
+      if (top_neg) top_digit = 4'd9 - top_digit;
+      total = 6'(e_sum_r[4*i+:4]) + 6'(e_carry_r[i]) + 6'(big_digit) + 6'(small_digit) +
+          6'(carry_digit) + 6'(top_digit);
+      if (i == 0) total = total + 6'(big_neg) + 6'(small_neg) + 6'(carry_neg) + 6'(top_neg);
+      high_digit[i] = total >= 6'd50 ? 3'd5 : total >= 6'd40 ? 3'd4 : total >= 6'd30 ? 3'd3 :
+          total >= 6'd20 ? 3'd2 : total >= 6'd10 ? 3'd1 : 3'd0;
+      low_digit[i] = 4'(total - 6'(high_digit[i]) * 6'd10);
+    end
+    step_carry = '0;
+    top_carry  = 1'b0;
+    for (int i = 0; i < LD; i++) begin
+      folded = 5'(low_digit[i]) + (i == 0 ? 5'd0 : 5'(high_digit[i-1]));
+      if (folded >= 5'd10) begin
+        step_sum[4*i+:4] = 4'(folded - 5'd10);
+        if (i < LD - 1) step_carry[i+1] = 1'b1;
+        else top_carry = 1'b1;
+      end else begin
+        step_sum[4*i+:4] = folded[3:0];
+      end
+    end
+    step_sum[4*LD+:4] = 4'(e_top - 4'(big_neg) - 4'(small_neg) - 4'(carry_neg) - 4'(top_neg) +
+                          4'(high_digit[LD-1]) + 4'(top_carry));
+  end
+
+  // resolve: S + H + correction to two operands, then one carry chain
+  elem_r_e_t resolve_sum;
+  elem_r_e_t resolve_carry;
+  elem_r_e_t e_resolved;
+  // the sum wraps modulo the register width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      e_carry_out;
+  logic      e_all_nine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    elem_r_e_t sum_digits;
+    logic [ED-1:0] carry_bits;
+    sum_digits = e_sum_r;
+    if (e_top < 0) sum_digits[4*LD+:4] = 4'(e_top) + 4'd10;
+    carry_bits = {1'b0, e_carry_r};
+    resolve_carry = '0;
     for (int i = 0; i < ED; i++) begin
       logic [4:0] total;
-      total = {1'b0, e_r[4*i+:4]} + {1'b0, big_operand[4*i+:4]} + {1'b0, small_operand[4*i+:4]};
-      if (total >= 5'd20) begin
-        partial_sum[4*i+:4] = 4'(total - 5'd20);
-        if (i < ED - 1) partial_carry[4*(i+1)+:4] = 4'd2;
-      end else if (total >= 5'd10) begin
-        partial_sum[4*i+:4] = 4'(total - 5'd10);
-        if (i < ED - 1) partial_carry[4*(i+1)+:4] = 4'd1;
+      total = {1'b0, sum_digits[4*i+:4]} + 5'(carry_bits[i]) + {1'b0, correction[4*i+:4]};
+      if (total >= 5'd10) begin
+        resolve_sum[4*i+:4] = 4'(total - 5'd10);
+        if (i < ED - 1) resolve_carry[4*(i+1)] = 1'b1;
       end else begin
-        partial_sum[4*i+:4] = total[3:0];
+        resolve_sum[4*i+:4] = total[3:0];
       end
     end
   end
@@ -354,10 +444,10 @@ module vdf_elem_iter
   vdf_bcd_add #(
       .NUM_DIGITS(ED)
   ) u_e_add (
-      .i_x       (partial_sum),
-      .i_y       (partial_carry),
-      .i_carry   (small_negative),
-      .o_sum     (e_nxt),
+      .i_x       (resolve_sum),
+      .i_y       (resolve_carry),
+      .i_carry   (1'b0),
+      .o_sum     (e_resolved),
       .o_carry   (e_carry_out),
       .o_all_nine(e_all_nine)
   );
@@ -371,27 +461,36 @@ module vdf_elem_iter
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_step) begin
-      e_digit_r <= digit;
-      e_index_r <= i_index;
-    end
     if (i_first) begin
-      e_r <= elem_r_e_t'(elem_r_first_e(first_index)) << (4 * (ELEM_R_FRAC - 3));
-    end else if (e_pending_r || i_correct) begin
-      e_r <= e_nxt;
+      e_sum_r   <= elem_r_e_t'(elem_r_first_e(first_index)) << (4 * (ELEM_R_FRAC - 3));
+      e_carry_r <= '0;
+    end else if (i_correct) begin
+      e_sum_r   <= e_resolved;
+      e_carry_r <= '0;
+    end else if (e_pending_r) begin
+      e_sum_r   <= step_sum;
+      e_carry_r <= step_carry;
     end
   end
 
   assign o_west = log_field;
-  assign o_e = e_r;
+  assign o_e = e_sum_r;
 
 `ifndef SYNTHESIS
-  // the selected digit never needs the clamp
+  // every selected digit has a row
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> select_int <= 8'sd9 && select_int >= -8'sd9);
+      i_step |-> digit_magnitude <= 4'(ELEM_R_DIGIT_MAX) &&
+      (i_index != ITER_INDEX_W'(2) || digit_magnitude <= 4'd1));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> i_index >= ITER_INDEX_W'(2) && i_index <= ITER_INDEX_W'(ELEM_R_TERM_MAX));
+      i_step |-> i_index >= ITER_INDEX_W'(2) && i_index <= ITER_INDEX_W'(ELEM_R_ITER_D128));
+
+  // the exact integer digit of E stays in its range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e_pending_r |=> e_top >= -4'sd1 && e_top <= 4'sd2);
+
+  // E is resolved before it is read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_correct |=> e_carry_r == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_log_step |-> i_index >= ITER_INDEX_W'(2));
