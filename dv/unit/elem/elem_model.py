@@ -36,6 +36,14 @@ class Lanes:
         self.k118 = 118 * self.ones
         self.mask = (1 << (8 * digits)) - 1
         self.modulus = 10 ** digits
+        self.k123 = 123 * self.ones
+        self.low7 = 0x7F * self.ones
+
+    def units(self, vector):
+        return int.from_bytes(vector.to_bytes(self.digits, "big").translate(UNITS), "big")
+
+    def tens(self, vector):
+        return int.from_bytes(vector.to_bytes(self.digits, "big").translate(TENS), "big")
 
     def pack(self, value):
         text = str(value % self.modulus).rjust(self.digits, "0").encode()
@@ -70,6 +78,7 @@ class Lanes:
 
 
 W = Lanes(pkg.W_DIGITS)
+L = Lanes(pkg.E_DIGITS - 1)
 E_MOD = 10 ** pkg.E_DIGITS
 B_MOD = 10 ** pkg.B_DIGITS
 
@@ -108,7 +117,8 @@ def antilog_iterate(ws, wh, scale, precision, trace):
     assert index in pkg.FIRST, index
     ws, wh = W.shift_left(ws, wh)
     ws, wh = W.add(ws, wh, W.pack(term), True)
-    e_value = e2 * 10 ** (pkg.FRAC - 3)
+    top, low = divmod(e2 * 10 ** (pkg.FRAC - 3), L.modulus)
+    es, eh = L.pack(low), 0
 
     last = pkg.ITER_D128 if precision == 34 else pkg.ITER_D64
     for j in range(2, last + 1):
@@ -117,30 +127,65 @@ def antilog_iterate(ws, wh, scale, precision, trace):
         if integer >= 50:
             integer -= 100
         digit = integer + (1 if (field // 10) % 10 >= 5 else 0)
-        assert -9 <= digit <= 9
+        assert abs(digit) <= (1 if j == 2 else pkg.DIGIT_MAX), (j, digit)
         if j > 3:
             trace.max_w = max(trace.max_w, abs(signed(W.value(ws, wh), W.modulus)) / 10 ** pkg.FRAC)
         ws, wh = W.shift_left(ws, wh)
-        ws, wh = W.add(ws, wh, W.pack(pkg.TERM[(j, digit)]), True)
-        e_value = e_step(e_value, digit, j)
+        ws, wh = W.add(ws, wh, W.pack(step_term(j, digit)), False)
+        es, eh, top = e_step(es, eh, top, digit, j)
 
     remainder = signed(W.value(ws, wh), W.modulus)
-    e_value = (e_value + remainder // 10 ** (last + 1)) % E_MOD
+    e_value = (top * L.modulus + L.unpack(es) + L.unpack(eh) + remainder // 10 ** (last + 1)) % E_MOD
     return e_value, scale
 
 
-# E + e E 10^-j with e split into a multiple of five and a digit in -2..2, each multiple truncated
-def e_step(e_value, digit, j):
+# 10 e at the tens digit as -e modulo 10 and the row fraction c, the row shifted a digit per step
+# beyond the series start
+def step_term(j, digit):
+    if digit == 0:
+        return 0
+    row = pkg.ROW[(min(j, pkg.SERIES_FIRST), digit)] // 10 ** max(0, j - pkg.SERIES_FIRST)
+    return (-digit % 10) * 10 ** (pkg.FRAC + 1) + row
+
+
+# Carry-save E step: S + H + e (S + H) 10^-j with e split into 0 or 5 and a digit in -2..2. The
+# lower 44 digits hold sum digits and carry bits, and the integer digit T is an exact signed
+# number. The multiples of S come from S shifted with one guard digit, that of H digit by digit,
+# and e T is placed as a two-digit term at 10^(44-j).
+def e_step(es, eh, top, digit, j):
     magnitude = abs(digit)
-    big = 10 if magnitude >= 8 else 5 if magnitude >= 3 else 0
-    small = magnitude - big
-    total = e_value
-    for part in (big, small):
-        term = abs(part) * e_value // 10 ** j
-        if (part < 0) != (digit < 0):
-            term = -term
-        total += term
-    return total % E_MOD
+    negative = digit < 0
+    big = magnitude >= 3
+    small = {1: 1, 2: 2, 3: 2, 4: 1}.get(magnitude, 0)
+    guard = (es << 8) >> (8 * j)
+    upper = guard >> 8
+    terms = []
+    if big:
+        half = (guard >> 1) & L.low7
+        five = (half & L.mask) + 5 * (upper & L.ones)
+        terms.append((five, negative))
+    if small == 1:
+        terms.append((upper, negative ^ big))
+    elif small == 2:
+        twice = L.units(2 * upper)
+        at_least_five = ((guard & L.mask) + L.k123) >> 7 & L.ones
+        terms.append((twice + at_least_five, negative ^ big))
+    if magnitude:
+        terms.append(((eh >> (8 * j)) * magnitude, negative))
+    product = magnitude * abs(top)
+    if product:
+        placed = ((product // 10) << (8 * (L.digits + 1 - j))) + ((product % 10) << (8 * (L.digits - j)))
+        terms.append((placed, negative != (top < 0)))
+    total = es + eh
+    for vector, negate in terms:
+        total += L.nines - vector + 1 if negate else vector
+        top -= 1 if negate else 0
+    high = L.tens(total)
+    folded = L.units(total) + ((high << 8) & L.mask)
+    carry = L.tens(folded)
+    top += (high >> (8 * (L.digits - 1))) + (carry >> (8 * (L.digits - 1)))
+    assert -1 <= top <= 2, top
+    return L.units(folded), (carry << 8) & L.mask, top
 
 
 def antilog(kind, sign, norm, adj, precision, trace):
@@ -148,8 +193,10 @@ def antilog(kind, sign, norm, adj, precision, trace):
     if kind == "exp":
         ws, wh = W.add(ws, wh, W.pack(place(norm, -(adj + pkg.FRAC - DIGITS + 2), sign)), False)
         if adj >= 0:
-            product = pkg.INV_LN10_HI * (norm // 10 ** 17)
-            k_floor = (product // 10 ** (50 - adj)) % 10 ** 5
+            product = pkg.K_RECIPROCAL * (norm // 10 ** (DIGITS - pkg.K_X_DIGITS))
+            if sign:
+                product += pkg.K_BIAS * 10 ** (9 - adj)
+            k_floor = (product // 10 ** (2 * pkg.K_X_DIGITS - 1 - adj)) % 10 ** 5
             k = k_floor if sign else (k_floor + 1) % 10 ** 5
             scale = -k if sign else k
             products = [(pkg.LN10_HI * k, 32 - pkg.FRAC)]
