@@ -520,7 +520,7 @@ vdf_elem
 
 vdf_elem computes exp, ln, log10 and 10^x for one operation at a time. It works on a digit recurrence that retires one decimal digit per cycle, with the selection by rounding of A New Decimal Antilogarithmic Converter, section III. The range reduction and the first factor of the logarithm need products wider than the unit holds, and these are computed on borrowed passes of the vdf_mul array. The result is held until vdf_issue grants a round entry slot, as for the divider.
 
-The unit is split into five modules. vdf_elem holds the operation, the sequencer, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W and the product E. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. The constants come from ``vdf_elem_pkg``, which is generated.
+The unit is split into five modules. vdf_elem holds the operation, the sequencer, the exponent estimate of exp, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W, the row registers of the antilogarithm and the product E. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. The constants come from ``vdf_elem_pkg``, which is generated.
 
 .. list-table:: Datapath registers
    :header-rows: 1
@@ -535,8 +535,12 @@ The unit is split into five modules. vdf_elem holds the operation, the sequencer
      - scaled remainder of both directions
    * - E
      - 1 integer, 44 fraction
+     - fraction as BCD sum digits and one carry bit per digit, integer digit exact in two's complement (-1 to 2)
+     - product of the antilogarithm factors, plain BCD after the correction cycle
+   * - row
+     - 44 fraction, ten rows
      - plain BCD
-     - product of the antilogarithm factors
+     - fraction c of the antilogarithm term of the next step, one row for each digit from -5 to 5 except 0
    * - B
      - 5 integer, 47 fraction
      - BCD sum digits and one carry bit per digit
@@ -552,12 +556,20 @@ Antilogarithm
 Exp and 10^x both compute e^m with m in (-ln10, 1). The argument is first brought to m and a power of ten k.
 
 * exp with ``|x| < 1`` takes k = 0 and m = x.
-* exp with ``|x| >= 1`` takes k = floor(|x|/ln10), plus one when x is positive, from one pass of the 17 leading digits of x against 1/ln10. The products k ln10 (one pass, two in decimal128) are then subtracted from 10x in W.
+* exp with ``|x| >= 1`` takes k = floor(|x|/ln10), plus one when x is positive, from an estimate inside the unit. The decode cycle multiplies the six leading digits of x by 0.434294 as column sums of the partial products, folded into sum digits and carry bits, and the next cycle resolves them and takes the integer digits. The products k ln10 (one pass, two in decimal128) are then subtracted from 10x in W.
 * 10^x takes k = ceil(x) and m = (x - k) ln10, from two passes of the fraction digits against ln10 (three in decimal128). A positive argument adds -10 ln10 to W as a constant.
 
-W starts as W[1] = 10m. The three leading digits of W[1] select the first factor E[2] from a table of 356 entries, with W[2] = 10 W[1] - 100 ln E[2]. For j = 2 to J the digit e_j is the integer part of the four leading digits of W (sum digits plus carry bits, without the carry from below), rounded on the tenths digit, and W[j+1] = 10 W[j] - 10^(j+1) ln(1 + e_j 10^-j). The subtraction is one carry-save step, so W needs no carry chain. E follows one cycle behind: E[j+1] = E[j] + e_j E[j] 10^-j, where e_j E[j] is the sum of a multiple in {0, 5, 10} and a multiple in {-2 to 2} of E, both formed digit by digit, and the sum of the three terms takes one 45-digit carry chain. After the last digit W is resolved and E + W[J+1] 10^-(J+1) is formed, which removes the residual for results near one. The result is E 10^k.
+W starts as W[1] = 10m. The three leading digits of W[1] select the first factor E[2] from a table of 356 entries, with W[2] = 10 W[1] - 100 ln E[2]. For j = 2 to J the digit e_j is the integer part of the four leading positions of W, rounded on the tenths. Each position counts its sum digit plus its carry bit, without the carry from below, and the four positions are combined in parallel. The step is
 
-J is 21 in decimal64 and 40 in decimal128.
+    W[j+1] = 10 W[j] - 10 e_j + c_j(e_j), with c_j(e) = 10 e - 10^(j+1) ln(1 + e 10^-j)
+
+The digit term enters the tens digit as -e_j modulo 10, and c_j, a fraction below 0.13, comes from ten row registers, one for each digit from -5 to 5 except 0. The index of the next step is known a cycle ahead, so its rows are loaded while the current step runs and the digit only selects one of them. Rows up to j = 14 are read from a table indexed by j, where row 14 holds the series term e^2 10^-13 / 2, and every later row is the previous one shifted right by one digit. The step is one carry-save addition, so W needs no carry chain.
+
+E follows one cycle behind with E[j+1] = E[j] + e_j E[j] 10^-j. E is held in carry-save form, because a 45-digit carry chain after the shift by j and the multiples did not fit the cycle (-285 ps in ``make synth``), although the adder was already a prefix network. The 44 fraction digits hold a sum digit and a carry bit each. The integer digit T is held as an exact signed number, because it reads -1 while a carry is still pending in the fraction, and a digit kept modulo 10 would then read 9 and spoil the multiple. The step adds to the sum digits and carry bits four vectors shifted right by j: 0 or 5 times the sum digits, a multiple in {-2 to 2} of them, e_j times the carry bits, and the two digits of e_j T placed at 10^(44-j). The multiples of the sum digits keep one digit below the cut, so each is the exact multiple truncated. A negated vector is added as its nine's complement with a unit at the last digit and lowers T by one. The six vectors are summed digit by digit (at most 50), and the tens of each digit are added to the next, which leaves a sum digit and a carry bit again. The digit is decoded into these selections as it is chosen, so the E step starts from registers.
+
+After the last digit W is resolved. The correction cycle adds W[J+1] 10^-(J+1), the sum digits and the carry bits of E in one 3:2 step and one 45-digit carry chain, which leaves E in plain BCD and removes the residual for results near one. The result is E 10^k.
+
+J is 21 in decimal64 and 39 in decimal128.
 
 Exp of an argument of decimal128 with ``|x|`` below 10^-20 is taken as the sum 1 + x, formed in B without iterating, which gives ``o_valid`` in c+6. The neglected x^2/2 stays below a hundredth of the bias of the final step.
 
@@ -587,10 +599,6 @@ Borrowed passes
      - a (34 digits)
      - b (17 digits)
      - Passes
-   * - exp, estimate of k
-     - 1/ln10, digits 1 to 34
-     - 17 leading digits of x
-     - 1, when ``|x| >= 1``
    * - exp, k ln10
      - ln10, digits 1 to 34 and 35 to 68
      - ``|k|``
@@ -665,48 +673,68 @@ The operation arrives in cycle c, where the leading zeros are counted and the co
      - exp, ``|x| >= 1``
      - 10^x
      - ln, log10
+   * - exponent estimate
+     - c+1, c+2
+     -
+     -
    * - first pass granted
+     - c+3
      - c+2
      - c+2
-     - c+2
-   * - second round of passes granted
-     - c+12
-     -
-     -
    * - last product taken
-     - c+21 (c+22)
+     - c+12 (c+13)
      - c+12 (c+13)
      - c+11 (first factor)
    * - first digit
-     - c+22 (c+23)
+     - c+13 (c+14)
      - c+13 (c+14)
      - c+12 to c+17 (j = 2 to 4, two cycles each)
    * - last digit
-     - c+42 (c+62)
-     - c+33 (c+53)
+     - c+33 (c+52)
+     - c+33 (c+52)
      - c+38 (c+56)
    * - E update, correction
-     - c+43, c+44 (c+63, c+64)
-     - c+34, c+35 (c+54, c+55)
+     - c+34, c+35 (c+53, c+54)
+     - c+34, c+35 (c+53, c+54)
      -
    * - B resolved, magnitude
      -
      -
      - c+39, c+40 (c+57, c+58)
    * - final step
-     - c+45 (c+65)
-     - c+36 (c+56)
+     - c+36 (c+55)
+     - c+36 (c+55)
      - c+41 (c+59)
    * - ``o_req``
-     - c+46 (c+66)
-     - c+37 (c+57)
+     - c+37 (c+56)
+     - c+37 (c+56)
      - c+42 (c+60)
    * - ``o_valid``
-     - c+47 (c+67)
-     - c+38 (c+58)
+     - c+38 (c+57)
+     - c+38 (c+57)
      - c+43 (c+61)
 
-Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass and gives ``o_valid`` in c+27 (c+46). A logarithm near one starts without a pass and gives ``o_valid`` in c+31 (c+49) for a long run. A special argument gives ``o_valid`` in c+3. Every refused borrow request and every cycle without a grant adds one cycle.
+Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass and gives ``o_valid`` in c+27 (c+45). A logarithm near one starts without a pass and gives ``o_valid`` in c+31 (c+49) for a long run. A special argument gives ``o_valid`` in c+3.
+
+Every refused borrow request and every cycle without a grant adds one cycle. A refused request stops multiplies from issuing, and a multiply issued before the request books the array input at most 3 cycles and the multiplier exit at most 12 cycles after it (a decimal128 multiply issued in the cycle before). A pass uses the array input one cycle and the exit nine cycles after its grant, so it is granted at most 4 cycles after it is first requested. The result waits for a round slot at most 13 cycles in decimal64 and 12 in decimal128, because issue stalls in the cycle of the request, every entry and exit booked by an earlier operation lies at most 12 and 15 cycles ahead, and only a late result of the divider can book further. Without divides in flight, the booking rules give these worst cases in vdf_elem.
+
+.. list-table:: Worst cycles in vdf_elem under multiplier and round traffic, without divides
+   :header-rows: 1
+
+   * - Function
+     - Decimal64
+     - Decimal128
+   * - exp, ``|x| >= 1``
+     - 38 + 4 + 13 = 55
+     - 57 + 8 + 12 = 77
+   * - 10^x
+     - 38 + 8 + 13 = 59
+     - 57 + 12 + 12 = 81
+   * - ln, log10
+     - 43 + 8 + 13 = 64
+     - 61 + 12 + 12 = 85
+
+The decimal64 figures exceed 48 cycles under sustained traffic, mostly through the wait for a round slot, which the unit cannot shorten through its present interface to vdf_issue.
 
 Flush and request
 ~~~~~~~~~~~~~~~~~
@@ -733,9 +761,13 @@ Registers
      - 44
      - carry-save, one BCD sum digit and one carry bit per position
    * - E, antilogarithm product
-     - 1
+     - 1, exact, -1 to 2
      - 44
-     - BCD, updated by one 3:2 compression and one carry-propagate adder per step
+     - carry-save, one BCD sum digit and one carry bit per position, resolved once after the last step
+   * - antilogarithm rows
+     - 0
+     - 44
+     - constant c_j(e) for the next step, rounded to nearest even, or the series term
    * - B, logarithm accumulator
      - 5, ten's complement
      - 47
@@ -745,14 +777,14 @@ Registers
      - 46
      - constant, rounded to nearest
 
-W is the only register in the digit-selection loop. E follows W one digit step behind, so its carry chain is outside that loop. E keeps 44 fraction digits for a result of at most 34, and B keeps 47.
+W and the rows are the only registers in the digit-selection loop. E follows W one digit step behind and has no carry chain in its step. E keeps 44 fraction digits for a result of at most 34, and B keeps 47.
 
 Antilogarithm
 ~~~~~~~~~~~~~
 
 The argument is reduced to m in the natural-log domain. The recurrence drives W[j] = 10^j (m - sum of ln(1 + e_i 10^-i)) towards zero while E collects the product of the factors (1 + e_i 10^-i), and the result is E 10^k.
 
-For exp, an argument with \|x\| >= 1 takes k = floor(\|x\| / ln 10), plus one when x > 0, from one borrowed pass of the 17 leading digits of x times 1/ln 10. A second round of passes forms m = x - k ln 10. An argument with \|x\| < 1 keeps k = 0 and m = x. For 10^x, x = n + f with an integral n, m = f ln 10 comes from one round of passes, and a positive fraction is moved to (-ln 10, 0] by raising n by one.
+For exp, an argument with \|x\| >= 1 takes k = floor(\|x\| / ln 10), plus one when x > 0, from the six leading digits of x times 0.434294 inside the unit. One round of passes forms m = x - k ln 10. An argument with \|x\| < 1 keeps k = 0 and m = x. For 10^x, x = n + f with an integral n, m = f ln 10 comes from one round of passes, and a positive fraction is moved to (-ln 10, 0] by raising n by one.
 
 .. list-table:: Borrowed passes of the antilogarithm
    :header-rows: 1
@@ -761,8 +793,8 @@ For exp, an argument with \|x\| >= 1 takes k = floor(\|x\| / ln 10), plus one wh
      - Decimal64
      - Decimal128
    * - exp, \|x\| >= 1
-     - 1/ln 10 (34 digits) times x, then ln 10 (34 digits) times k
-     - 1/ln 10 times x, then ln 10 as two 34-digit parts times k (two passes)
+     - ln 10 (34 digits) times k
+     - ln 10 as two 34-digit parts times k (two passes)
    * - exp, \|x\| < 1
      - none
      - none
@@ -770,19 +802,21 @@ For exp, an argument with \|x\| >= 1 takes k = floor(\|x\| / ln 10), plus one wh
      - ln 10 (34 digits) times the high and the low 17 digits of f (two passes)
      - the same, and the low part of ln 10 times the high digits of f (three passes)
 
-The error budget needs ln 10 to about 23 digits in decimal64 and 43 in decimal128, because k reaches 400 and 6200 in range. It is carried to 34 and 68 digits, since a pass takes a 34-digit operand anyway. 1/ln 10 only has to give k, so its 34 digits are far more than enough.
+The error budget needs ln 10 to about 23 digits in decimal64 and 43 in decimal128, because k reaches 400 and 6200 in range. It is carried to 34 and 68 digits, since a pass takes a 34-digit operand anyway.
 
-In decimal128 the k estimate uses a truncated x, so it can be one too small when \|x\| / ln 10 lies within about 10^-12 above an integer. m then lies just outside (-ln 10, 0], which the first-digit table accepts, and E can end just below 0.1 or just above 1. Decimal128 takes one more digit step than decimal64 for that reason, because E below 0.1 makes digit p+2 ten times smaller. In decimal64 the whole of x fits the 17-digit operand and k is exact.
+The estimate q of \|x\| / ln 10 truncates x after its sixth digit (at most 0.1 below x, since \|x\| < 2 10^4) and 1/ln 10 after 0.434294 (4.9 10^-7 below), so it lies less than 0.053 below the exact quotient. For x > 0, k = floor(q) + 1 is then either exact or one too small, and m lies in (-ln 10, 0] or in [0, 0.123). For x < 0 the estimate is raised by 0.06 before k = -floor(q), so k is either exact or one too large in magnitude, and m lies in (-ln 10, 0] or in (0, 0.139). m never falls below -ln 10, so E stays above 0.1 in both formats, and E ends below 1.15 when k is off by one. The first-digit table covers m up to 1.05.
 
 The first digit generalizes the single e_1 of the reference. W[1] = 10 m is read to its tenths digit from the three leading digits of the redundant sum (index v from -250 to 105, estimate error below 0.112). The entry holds E[2] = exp(m_c), rounded to three fraction digits, and 100 ln E[2] in W format, where m_c = (v/10 + 0.0555)/10 is the centre of the interval of m that v stands for. The reference needs half- and quarter-step values because its factor must come from a short list while its index is coarse. Here the index resolves m to 0.01, so each entry carries its own four-digit factor, and W[2] = 10 W[1] - 100 ln E[2] satisfies \|W[2]\| <= 1.2.
 
-From j = 2 the digit is chosen by rounding an estimate of W[j]. The estimate adds the four leading sum digits and the carry bits at those positions without the carry from below, so it lies between W - 0.0112 and W. The digit is the integer part of the estimate plus one when its tenths digit is 5 or more, which keeps W[j] - e_j in [-0.5, 0.512). The step is
+From j = 2 the digit is chosen by rounding an estimate of W[j]. The estimate adds the four leading sum digits and the carry bits at those positions without the carry from below, so it lies between W - 0.0112 and W. The digit is the integer part of the estimate plus one when its tenths and hundredths reach 0.50, which keeps W[j] - e_j in [-0.5, 0.512). The step is
 
-    W[j+1] = 10 W[j] - 10^(j+1) ln(1 + e_j 10^-j)
+    W[j+1] = 10 W[j] - 10^(j+1) ln(1 + e_j 10^-j) = 10 W[j] - 10 e_j + c_j(e_j)
 
-with the term taken from a table for j = 2 to 40, rounded to nearest even at 44 fraction digits. The term differs from 10 e_j by less than 0.2 from j = 3, so \|W[j]\| <= 5.3 and \|e_j\| <= 5 from j = 3 on, while \|e_2\| <= 1. Table entries for larger digits are never reached.
+The fraction c_j(e) = 10^(j+1) (u - ln(1 + u)) with u = e 10^-j is positive and below 0.13 from j = 3, so \|W[j]\| <= 5.3 and \|e_j\| <= 5 from j = 3 on, while \|e_2\| <= 1. The rows therefore cover the digits -5 to 5, and only -1 to 1 at j = 2.
 
-E starts at E[2] and takes E[j+1] = E[j] + e_j E[j] 10^-j, with e_j split into a multiple of five (0, 5 or 10) and a digit from -2 to 2. Both multiples of E are shifted right by j digits and truncated before their ten's complement is taken. After the last digit J, the remainder L = W[J+1] 10^-(J+1) is added to E directly, which stands for E (1 + L) with E taken as 1 and leaves an error of (1 - E) L.
+The series of c_j(e) is e^2 10^(1-j) / 2 - e^3 10^(1-2j) / 3 + ..., and a term of W[j+1] weighs 10^-(j+1) in the result. Replacing c_j by its first series term from step j_s on leaves a relative error below the sum of e^3 10^-3j / 3 over j >= j_s, which is at most 41.7 10^-3j_s. With the budget of 10^-4 of a unit of digit p+2 (relative weight 10^-(p+2)), j_s must be at least 8 in decimal64 and 14 in decimal128. Replacing ln(1 + u) by u alone would leave e^2 10^-2j / 2 and need j_s of 12 and 21. The shared table holds c_j for j = 2 to 13, rounded to nearest even at 44 fraction digits, and row 14 holds the series term 12.5 10^-13 at most, which is exact at 44 digits up to j = 40 and is shifted down one digit per step. The table has 122 rows of 44 digits (two digits at j = 2 and ten from j = 3 to 14), against 741 rows of 46 digits for a table of the whole term.
+
+E starts at E[2] and takes E[j+1] = E[j] + e_j E[j] 10^-j, with e_j split into 0 or 5 and a digit from -2 to 2. The multiples are formed from the sum digits, the carry bits and the integer digit separately, each shifted right by j digits and truncated before its ten's complement is taken, so a step loses less than 3 units of 10^-44. After the last digit J, the remainder L = W[J+1] 10^-(J+1) is added to E directly, which stands for E (1 + L) with E taken as 1 and leaves an error of (1 - E) L.
 
 .. list-table:: Digit steps of the antilogarithm
    :header-rows: 1
@@ -794,8 +828,8 @@ E starts at E[2] and takes E[j+1] = E[j] + e_j E[j] 10^-j, with e_j split into a
      - 21
      - j = 2 to 21
    * - decimal128
-     - 40
-     - j = 2 to 40
+     - 39
+     - j = 2 to 39
 
 Logarithm
 ~~~~~~~~~
@@ -861,9 +895,12 @@ The bounds are in units of digit p+2 of the result. Every path must stay below b
    * - exp, 10^x
      - (1 - E) L with \|W[J+1]\| <= 5.3 and E of at least 0.1, J = p + 5
      - 0.9 * 5.3 * 10^-(J+1) / 10^-(p+2) = 4.8e-4
-   * - exp in decimal128 with k one too small
-     - the same term with E just below 0.1, J = 40
-     - 0.9 * 5.3 * 10^-41 / 10^-37 = 4.8e-4
+   * - exp with k off by one
+     - the same term with E in [1, 1.15), J = p + 5
+     - 0.15 * 5.3 * 10^-(J+1) / 10^-(p+1) = 8e-6
+   * - exp, 10^x
+     - series term for c_j from j = 14, j = 8 would suffice in decimal64
+     - below 5e-5 in decimal128, 5e-23 in decimal64
    * - exp in decimal128 near 1
      - x^2/2 and the truncation of x
      - below 5e-5
@@ -906,7 +943,7 @@ Model check
 
 ``dv/unit/elem/elem_model.py`` follows the datapath digit for digit, including the carry-save sums, the estimates and every truncation. It is a design aid and never a source of expected values. Its check draws arguments over the whole range, dense near 0, near 1 and near the overflow and underflow thresholds, adds a fixed list of edge cases, compares with Python's decimal module at 100 digits, and exits with a nonzero status when a bound or the roundTiesToEven target fails.
 
-The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 200000 --seed 11``, which draws 200,000 decimal64 and 50,000 decimal128 arguments per function. All 26 edge cases pass.
+The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 200000 --seed 11``, which draws 200,000 decimal64 and 50,000 decimal128 arguments per function. The exp and 10^x rows come from the same command with ``--only exp`` and ``--only exp10``, which draw the same arguments. All 26 edge cases pass.
 
 .. list-table::
    :header-rows: 1
@@ -950,7 +987,7 @@ The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 
    * - decimal128
      - 10^x
      - 50,000
-     - 4.5e-5
+     - 4.5e-4
      - 100%
      - 0
    * - decimal128
@@ -966,7 +1003,7 @@ The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 
      - 100%
      - 0
 
-The largest \|W\| seen was 5.14 in the antilogarithm and 5.25 in the logarithm, inside the bound of 5.3.
+The largest \|W\| seen was 5.13 in the antilogarithm and 5.25 in the logarithm, inside the bound of 5.3.
 
 vdf_cvt
 -------

@@ -81,9 +81,9 @@ The run fails when a result is not faithful, when an exact or special result dif
 | square root, cycles in vdf_div | at most 24, 44 | 21, 39 | `make test` (top_div_latency) |
 | remainder with at most p quotient digits, cycles in vdf_div | at most 24, 44 | 22, 40 | `make test` (top_div_latency) |
 | remainder at the largest exponent difference | 24, 44 (missed, see the known issues) | 789, 12,327 | `make test` (top_div_latency) |
-| exp, cycles in vdf_elem (worst) | at most 48, 100 | 47, 67 | `make test` (top_elem_latency) |
-| elementary functions, dispatch to report (worst) | at most 54, 107 (interface manual) | 53, 74 | `make test` (top_elem_latency) |
-| 10^x, cycles in vdf_elem | at most 48, 100 | 38, 58 | `make test` (top_elem_latency) |
+| exp, cycles in vdf_elem (worst) | at most 48, 100 | 38, 57 | `make test` (top_elem_latency) |
+| elementary functions, dispatch to report (worst) | at most 54, 107 (interface manual) | 49, 68 | `make test` (top_elem_latency) |
+| 10^x, cycles in vdf_elem | at most 48, 100 | 38, 57 | `make test` (top_elem_latency) |
 | ln and log10, cycles in vdf_elem | at most 48, 100 | 43, 61 | `make test` (top_elem_latency) |
 | conversions, cycles in vdf_cvt | 3 | 3 | `make test` (top_cvt_latency) |
 | conversions, dispatch to report | 9, 10 (interface manual) | 9, 10, and 10 for every to-integer conversion | `make test` (top_cvt_latency) |
@@ -136,7 +136,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - vdf_unpack alone has -324 ps under the shared port budget, on the path from the BID source select through the first stage of the shared converter. In vdf_top the select comes from a register of vdf_issue and the path has +276 ps, but a unit-by-unit layout with the one SDC would need a tighter budget on that input or a register in front of the converter.
 - The whole block has 629,877 cells and 73,483 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
 - Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
-- Decimal64 exp takes 47 of its 48 cycles, so one refused borrow request during its range reduction would exceed the figure.
+- The elementary figures above are taken with immediate grants. Under sustained multiplier and round traffic a borrowed pass waits up to 4 cycles and the result up to 13 cycles for a round slot, so the booking rules allow 55 cycles in vdf_elem for decimal64 exp, 59 for 10^x and 64 for ln and log10, above the 48 of the requirements (77, 81 and 85 in decimal128). These bounds come from the microarchitecture manual, not from a test. Most of the excess is the wait for the round slot, which needs vdf_issue to book the slot of a late result ahead of its request.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves.
