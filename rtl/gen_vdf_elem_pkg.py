@@ -12,7 +12,7 @@ getcontext().prec = 160
 W_DIGITS = 46
 E_DIGITS = 45
 FRAC = 44
-T_FRAC = 46
+T_FRAC = 44
 T_DIGITS = T_FRAC + 2
 A_FRAC = 47
 B_DIGITS = A_FRAC + 5
@@ -24,7 +24,9 @@ ITER_D128 = 40
 TERM_MAX = 40
 ITER_LOG_D64 = 24
 ITER_LOG_D128 = 42
-J_TABLE = 22
+# last log table row in decimal128 and in decimal64, three series terms beyond
+J_TABLE = 14
+J_TABLE_D64 = 8
 SLOW_LAST = 4
 NEAR_ADJ = -21
 
@@ -79,7 +81,7 @@ TERM = {(j, e): fixed(Decimal(10) ** (j + 1) * CTX.ln(1 + Decimal(e) / Decimal(1
         for j in range(2, TERM_MAX + 1) for e in range(-9, 10)}
 
 
-# log terms 10^j log(1 + e 10^-j) and the two series terms beyond J_TABLE, T format
+# log terms 10^j log(1 + e 10^-j) and the three series terms beyond J_TABLE, T format
 def log_of(kind, value):
     return log10(value) if kind else CTX.ln(value)
 
@@ -92,6 +94,9 @@ LIN = {(kind, e): fixed(CTX.divide(Decimal(e), LN10) if kind else Decimal(e), T_
        for kind in (0, 1) for e in range(-9, 10)}
 QUAD = {(kind, e): fixed(CTX.divide(Decimal(e * e) / 2, LN10) if kind else Decimal(e * e) / 2,
                          T_FRAC, T_DIGITS, ROUND_HALF_UP)
+        for kind in (0, 1) for e in range(-9, 10)}
+CUBE = {(kind, e): fixed(CTX.divide(Decimal(e ** 3) / 3, LN10 if kind else 1), T_FRAC, T_DIGITS,
+                         ROUND_HALF_UP)
         for kind in (0, 1) for e in range(-9, 10)}
 
 
@@ -156,6 +161,7 @@ def render():
     w(f"  localparam int ELEM_R_ITER_LOG_D64 = {ITER_LOG_D64};")
     w(f"  localparam int ELEM_R_ITER_LOG_D128 = {ITER_LOG_D128};")
     w(f"  localparam int ELEM_R_J_TABLE = {J_TABLE};")
+    w(f"  localparam int ELEM_R_J_TABLE_D64 = {J_TABLE_D64};")
     w(f"  localparam int ELEM_R_SLOW_LAST = {SLOW_LAST};")
     w(f"  localparam int ELEM_R_NEAR_ADJ = {NEAR_ADJ};")
     w("")
@@ -212,7 +218,7 @@ def render():
     w("    endcase")
     w("  endfunction")
     w("")
-    for name, table in (("lin", LIN), ("quad", QUAD)):
+    for name, table in (("lin", LIN), ("quad", QUAD), ("cube", CUBE)):
         w(f"  function automatic elem_r_t_t elem_r_{name}(logic log10, logic signed [4:0] e);")
         w("    logic [5:0] key;")
         w("    key = {log10, e};")

@@ -277,6 +277,10 @@ module vdf_elem
   logic [INDEX_W-1:0] index_nxt;
   logic [INDEX_W-1:0] sigma_r;
   logic [INDEX_W-1:0] log_last_r;
+  logic log_start_r;
+  logic c1_one_r;
+  logic [4*K_DIGITS-1:0] log_k_digits_r;
+  logic log_k_negative_r;
   logic log_init;
   logic log_unit;
   logic log_select;
@@ -330,13 +334,7 @@ module vdf_elem
           acc_add   = 1'b1;
           state_nxt = ST_LRESOLVE;
         end else if (func_log || func_log10) begin
-          log_init  = 1'b1;
           index_nxt = INDEX_W'(log_start);
-          if (log_c1_one) begin
-            add_valid = 1'b1;
-            addend =
-                place(prod_t'(norm_r), -SHIFT_W'(log_start + (log_m_above_one ? 11 : 10)), 1'b0);
-          end
           pass_load = 1'b1;
           pass_a_nxt[0] = OPERAND_NORM;
           pass_b_nxt[0] = log_c1;
@@ -358,7 +356,7 @@ module vdf_elem
           end
           pass_count_nxt = SLOT_W'(!log_c1_one) +
               (func_log && log_k != '0 ? (d128 ? SLOT_W'(2) : SLOT_W'(1)) : SLOT_W'(0));
-          state_nxt = log_c1_one ? ST_LSELECT : ST_LWAIT;
+          state_nxt = ST_LWAIT;
         end else if (func_exp) begin
           add_valid = 1'b1;
           addend =
@@ -417,8 +415,16 @@ module vdf_elem
         end
       end
 
+      // The first cycle adds the start terms, which come from registers of the decode cycle.
+      // Without a first-factor pass the scaled m - 1 is placed into W in that cycle.
       ST_LWAIT: begin
-        if (product_taken) begin
+        log_init = log_start_r;
+        if (log_start_r && c1_one_r) begin
+          add_valid = 1'b1;
+          addend = place(prod_t'(norm_r),
+                         -SHIFT_W'(int'(sigma_r) + 2 + (log_m_above_one ? 11 : 10)), 1'b0);
+          state_nxt = ST_LSELECT;
+        end else if (product_taken) begin
           add_valid = 1'b1;
           addend = place(i_pass_prod, pass_shift_r[return_ptr_r], 1'b0);
           state_nxt = ST_LSELECT;
@@ -516,6 +522,7 @@ module vdf_elem
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (iter_clear),
+      .i_d128         (d128),
       .i_log10        (func_log10),
       .i_index        (index_r),
       .i_sigma        (sigma_r),
@@ -530,8 +537,8 @@ module vdf_elem
       .i_unit         (log_unit),
       .i_first_index  (log_index),
       .i_k_valid      (func_log10),
-      .i_k_digits     (log_k_digits),
-      .i_k_negative   (log_k[EXP_W-1]),
+      .i_k_digits     (log_k_digits_r),
+      .i_k_negative   (log_k_negative_r),
       .i_resolve      (log_resolve),
       .i_settle       (log_settle),
       .o_magnitude    (log_magnitude),
@@ -549,8 +556,10 @@ module vdf_elem
       borrow_req_r <= 1'b0;
       pass_valid_r <= 1'b0;
       index_r <= '0;
+      log_start_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      log_start_r <= state_r == ST_DECODE && state_nxt == ST_LWAIT && !flush_hit;
       pass_valid_r <= grant_taken;
       in_flight_r <= flush_hit ? '0 : {in_flight_r[IN_FLIGHT-2:0], grant_taken};
       if (flush_hit) begin
@@ -590,8 +599,11 @@ module vdf_elem
       pass_r.b   <= pass_b_r[issue_ptr_r];
     end
     if (state_r == ST_DECODE) begin
-      special_r  <= special;
-      sigma_r    <= INDEX_W'(log_sigma);
+      special_r <= special;
+      sigma_r <= INDEX_W'(log_sigma);
+      c1_one_r <= log_c1_one;
+      log_k_digits_r <= log_k_digits;
+      log_k_negative_r <= log_k[EXP_W-1];
       log_last_r <= INDEX_W'(log_start + (d128 ? ELEM_R_ITER_LOG_D128 : ELEM_R_ITER_LOG_D64) - 1);
     end
   end

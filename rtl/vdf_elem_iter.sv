@@ -102,17 +102,57 @@ module vdf_elem_iter
     else digit = 5'(select_int);
   end
 
-  // log step: W = 10 (W + e) + e W 10^(1-j), the multiple formed from the sum digits and the
-  // carry bits as unsigned and corrected for the wrap of a negative W
+  // log step: W = 10 (W + e) + e W 10^(1-j), the multiple formed digit by digit from the shifted
+  // sum digit plus its carry bit and corrected for the wrap of a negative W
+  typedef logic [31:0][15:0][7:0] product_table_t;
+
+  // two BCD digits of |e| times a digit value of 0 to 10, as nine's complements for a negative e,
+  // indexed by the raw bits of e so that no adder sits in front of the table
+  function automatic product_table_t product_table();
+    product_table_t table_out;
+    table_out = '0;
+    for (int e = -9; e <= 9; e++) begin
+      for (int v = 0; v <= 10; v++) begin
+        int product;
+        product = (e < 0 ? -e : e) * v;
+        if (e < 0) table_out[e+32][v] = {4'(9 - product / 10), 4'(9 - product % 10)};
+        else table_out[e][v] = {4'(product / 10), 4'(product % 10)};
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam product_table_t DIGIT_PRODUCT = product_table();
+
+  // carry-save step on an operand that is already complemented, with the carry slot given
+  function automatic logic [WD+WD*4-1:0] cs_add_raw(elem_r_w_t sum, logic [WD-1:0] carry,
+                                                    elem_r_w_t value, logic carry_in);
+    elem_r_w_t sum_out;
+    logic [WD-1:0] carry_out;
+    carry_out = '0;
+    carry_out[0] = carry_in;
+    for (int i = 0; i < WD; i++) begin
+      logic [4:0] total;
+      total = {1'b0, sum[4*i+:4]} + {1'b0, value[4*i+:4]} + 5'(carry[i]);
+      if (total >= 5'd10) begin
+        sum_out[4*i+:4] = 4'(total - 5'd10);
+        if (i < WD - 1) carry_out[i+1] = 1'b1;
+      end else begin
+        sum_out[4*i+:4] = total[3:0];
+      end
+    end
+    return {carry_out, sum_out};
+  endfunction
+
   logic [4*LOG_EST_DIGITS-1:0] log_field;
   logic log_raw_carry;
   logic log_wrap;
   logic [3:0] log_magnitude;
   logic log_negative;
+  logic [W_BITS+3:0] shifted_sum;
+  logic [WD:0] shifted_carry;
   elem_r_w_t units_term;
   elem_r_w_t tens_term;
-  elem_r_w_t carry_term;
-  elem_r_w_t digit_term;
   elem_r_w_t wrap_term;
 
   always_comb begin
@@ -132,25 +172,22 @@ module vdf_elem_iter
   assign log_negative = i_log_digit[4];
   assign log_magnitude = log_negative ? 4'(-i_log_digit) : 4'(i_log_digit);
 
+  // W is shifted before the digit arrives, with one digit below for the tens of the multiple
+  assign shifted_sum = {w_sum_r, 4'd0} >> (4 * (int'(i_index) - 1));
+  assign shifted_carry = {w_carry_r, 1'b0} >> (int'(i_index) - 1);
+
+  // The digit term 10 e sits in the top digit of the units vector, where the units of the shifted
+  // W are always zero. Its carry out leaves the register, so only the digit sum mod 10 is kept.
   always_comb begin
-    elem_r_w_t units_full;
-    logic [W_BITS+3:0] tens_full;
-    elem_r_w_t carry_full;
-    logic [7:0] product;
-    logic [7:0] tens;
-    tens_full = '0;
     for (int i = 0; i < WD; i++) begin
-      product = 8'(log_magnitude) * 8'(w_sum_r[4*i+:4]);
-      tens = 8'((16'(product) * 16'd205) >> 11);
-      units_full[4*i+:4] = 4'(product - 8'd10 * tens);
-      tens_full[4*(i+1)+:4] = 4'(tens);
-      carry_full[4*i+:4] = w_carry_r[i] ? log_magnitude : 4'd0;
+      logic [3:0] value;
+      logic [3:0] below;
+      value = shifted_sum[4*(i+1)+:4] + 4'(shifted_carry[i+1]);
+      below = shifted_sum[4*i+:4] + 4'(shifted_carry[i]);
+      units_term[4*i+:4] = DIGIT_PRODUCT[$unsigned(i_log_digit)][value][3:0];
+      tens_term[4*i+:4] = DIGIT_PRODUCT[$unsigned(i_log_digit)][below][7:4];
     end
-    units_term = elem_r_w_t'(units_full >> (4 * (int'(i_index) - 1)));
-    tens_term = elem_r_w_t'(tens_full >> (4 * (int'(i_index) - 1)));
-    carry_term = elem_r_w_t'(carry_full >> (4 * (int'(i_index) - 1)));
-    digit_term = '0;
-    digit_term[4*(WD-1)+:4] = log_negative ? 4'd10 - log_magnitude : log_magnitude;
+    units_term[4*(WD-1)+:4] = log_negative ? 4'd9 - log_magnitude : log_magnitude;
     wrap_term = '0;
     for (int i = 0; i < WD; i++) begin
       if (log_wrap && i == WD + 1 - int'(i_index)) wrap_term[4*i+:4] = log_magnitude;
@@ -173,11 +210,9 @@ module vdf_elem_iter
       {w_carry_nxt, w_sum_nxt} =
           cs_add(w_sum_nxt, w_carry_nxt, elem_r_term(6'(i_index), digit), 1'b1);
     end else if (i_log_step) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, digit_term, 1'b0);
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, units_term, log_negative);
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, tens_term, log_negative);
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, carry_term, log_negative);
       {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, wrap_term, !log_negative);
+      {w_carry_nxt, w_sum_nxt} = cs_add_raw(w_sum_nxt, w_carry_nxt, units_term, log_negative);
+      {w_carry_nxt, w_sum_nxt} = cs_add_raw(w_sum_nxt, w_carry_nxt, tens_term, log_negative);
     end else if (i_add_valid) begin
       {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, i_addend, 1'b0);
     end

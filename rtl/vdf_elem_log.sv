@@ -10,6 +10,7 @@ module vdf_elem_log
     input logic i_rst_n,
 
     input logic                    i_clear,
+    input logic                    i_d128,
     input logic                    i_log10,
     input logic [     INDEX_W-1:0] i_index,
     input logic [     INDEX_W-1:0] i_sigma,
@@ -38,10 +39,10 @@ module vdf_elem_log
 
   localparam int B_BITS = 4 * B_DIGITS;
   localparam int T_DIGITS = ELEM_R_T_FRAC + 2;
-  localparam int FILL_DIGITS = 3 * B_DIGITS;
-  localparam int HALF_UNIT = 5000;
-  localparam int SLOW_BIAS = 5;
-  localparam int FAST_BIAS = 56;
+  localparam int PAD_DIGITS = ELEM_R_A_FRAC - ELEM_R_T_FRAC;
+  localparam int FILL_DIGITS = B_DIGITS;
+  localparam int SHIFT_LIMIT = T_DIGITS + PAD_DIGITS;
+  localparam int HALF_UNIT = 500;
   localparam int HALF_STEPS = 18;
   localparam int SHADOW_FIRST = 4;
 
@@ -69,42 +70,88 @@ module vdf_elem_log
     return {carry_out, sum_out};
   endfunction
 
-  // table term times 10^-shift in the accumulator frame, floor of a negative term
+  // table term times 10^-shift in the accumulator frame, floor of a negative term; a shift past
+  // the whole term leaves only the fill
   function automatic acc_t align(elem_r_t_t term, int shift);
-    logic [4*(FILL_DIGITS+T_DIGITS+1)-1:0] wide;
+    logic [4*(FILL_DIGITS+T_DIGITS+PAD_DIGITS)-1:0] wide;
     logic [3:0] fill;
     fill = term[4*T_DIGITS-1-:4] >= 4'd5 ? 4'd9 : 4'd0;
-    wide = {{FILL_DIGITS{fill}}, term, 4'd0};
-    return acc_t'(wide >> (4 * shift));
+    wide = {{FILL_DIGITS{fill}}, term, {PAD_DIGITS{4'd0}}};
+    return acc_t'(wide >> (4 * (shift > SHIFT_LIMIT ? SHIFT_LIMIT : shift)));
   endfunction
 
-  // estimate of W as a signed count of 10^-3
-  int west_value;
+  // Thresholds are compared against the estimate as unsigned BCD after adding 5 to its top digit,
+  // which maps the ten's complement range -50.000 to 49.999 onto 0 to 99999 in order.
+  typedef logic [4*EST_DIGITS-1:0] est_t;
+  typedef logic [HALF_STEPS-1:0][4*EST_DIGITS-1:0] thresholds_t;
+
+  function automatic int ceil_tenth(int value);
+    return value >= 0 ? (value + 9) / 10 : -(-value / 10);
+  endfunction
+
+  function automatic thresholds_t select_thresholds(logic first_step);
+    thresholds_t table_out;
+    for (int h = 0; h < HALF_STEPS; h++) begin
+      int count;
+      int rest;
+      // West >= (h - 8.5) in units of 10^-3, or the step-2 threshold rounded up to them
+      count = first_step ? ceil_tenth(ELEM_R_THR_LOG2[h] - 5) : 1000 * h - 8500;
+      rest  = count + 50000;
+      for (int i = 0; i < EST_DIGITS; i++) begin
+        table_out[h][4*i+:4] = 4'(rest % 10);
+        rest = rest / 10;
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam thresholds_t SLOW_THR = select_thresholds(1'b0);
+  localparam thresholds_t FIRST_THR = select_thresholds(1'b1);
+
+  // slow selection, -round(West) or the step-2 rule
+  est_t biased_west;
+  logic [HALF_STEPS-1:0] above;
+  logic signed [4:0] slow_digit;
 
   always_comb begin
-    west_value = 0;
-    for (int i = EST_DIGITS - 1; i >= 0; i--) west_value = west_value * 10 + int'(i_west[4*i+:4]);
-    if (i_west[4*EST_DIGITS-1-:4] >= 4'd5) west_value = west_value - 100000;
+    biased_west = i_west;
+    biased_west[4*EST_DIGITS-1-:4] = i_west[4*EST_DIGITS-1-:4] >= 4'd5 ?
+        i_west[4*EST_DIGITS-1-:4] - 4'd5 : i_west[4*EST_DIGITS-1-:4] + 4'd5;
+    for (int h = 0; h < HALF_STEPS; h++) begin
+      above[h] = biased_west >= (int'(i_index) == 2 ? FIRST_THR[h] : SLOW_THR[h]);
+    end
+    slow_digit = above[0] ? 5'sd0 : 5'sd9;
+    for (int h = 0; h < HALF_STEPS; h++) begin
+      if (above[h] && (h == HALF_STEPS - 1 || !above[h+1])) slow_digit = slow_digit | 5'(8 - h);
+    end
   end
 
-  // digit selection, rounding against half-unit thresholds in units of 10^-4
+  // fast selection, e_(j+1) = -round(10 (West + e_j)), from the units, tenths and hundredths
   logic signed [4:0] digit_r;
   logic signed [4:0] digit_nxt;
-  int rounded_value;
-  int count;
+  logic [3:0] fast_high;
+  logic [3:0] fast_low;
+  logic signed [4:0] fast_digit;
 
   always_comb begin
-    if (i_select) rounded_value = 10 * west_value + SLOW_BIAS;
-    else rounded_value = 100 * (west_value + 1000 * int'(digit_r)) + FAST_BIAS;
-    count = 0;
-    for (int h = 0; h < HALF_STEPS; h++) begin
-      int threshold;
-      if (i_select && int'(i_index) == 2) threshold = ELEM_R_THR_LOG2[h];
-      else threshold = (2 * h - 17) * HALF_UNIT;
-      if (rounded_value >= threshold) count++;
+    logic [4:0] units_sum;
+    logic [3:0] digit_mod;
+    logic [3:0] tenths;
+    logic round_up;
+    digit_mod = digit_r[4] ? 4'(digit_r + 5'sd10) : 4'(digit_r);
+    units_sum = {1'b0, i_west[4*EST_DIGITS-5-:4]} + {1'b0, digit_mod};
+    fast_high = units_sum >= 5'd10 ? 4'(units_sum - 5'd10) : units_sum[3:0];
+    tenths = i_west[4*EST_DIGITS-9-:4];
+    round_up = i_west[4*EST_DIGITS-13-:4] >= 4'd5;
+    fast_low = tenths + 4'(round_up);
+    if (fast_low == 4'd10) begin
+      fast_low  = 4'd0;
+      fast_high = fast_high == 4'd9 ? 4'd0 : fast_high + 4'd1;
     end
-    digit_nxt = 5'(9 - count);
+    fast_digit = fast_high >= 4'd5 ? 5'sd10 - 5'(fast_low) : -5'(fast_low);
   end
+
+  assign digit_nxt = i_select ? slow_digit : fast_digit;
 
   always_ff @(posedge i_clk) begin
     if (i_select || i_apply) digit_r <= digit_nxt;
@@ -120,44 +167,50 @@ module vdf_elem_log
   logic series;
   int term_shift;
 
-  assign series = int'(i_index) > ELEM_R_J_TABLE;
+  assign series = int'(i_index) > (i_d128 ? ELEM_R_J_TABLE : ELEM_R_J_TABLE_D64);
   assign term_shift = int'(i_index) - int'(i_sigma);
 
+  // At most four terms per cycle: a product or x, a logarithm term, then the quadratic series
+  // term, k or the unit, and the cubic series term. The start terms and the digit terms never
+  // meet in one cycle.
+  acc_t term_product;
+  acc_t term_log;
+  acc_t term_extra;
+  acc_t term_cube;
+  logic product_subtract;
+  logic log_subtract;
+  logic extra_subtract;
+
   always_comb begin
-    acc_sum_nxt   = acc_sum_r;
-    acc_carry_nxt = acc_carry_r;
-    if (i_add_valid)
-      {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, i_addend, i_addend_negate);
-    if (i_unit) begin
-      {acc_carry_nxt, acc_sum_nxt} =
-          cs_add(acc_sum_nxt, acc_carry_nxt, acc_t'(1) << (4 * ELEM_R_A_FRAC), 1'b0);
+    term_product = i_add_valid ? i_addend : '0;
+    product_subtract = i_add_valid && i_addend_negate;
+
+    term_log = '0;
+    log_subtract = i_apply || i_init;
+    if (i_apply && !series) term_log = align(elem_r_tbl(i_log10, i_index, digit_r), term_shift);
+    else if (i_apply) term_log = align(elem_r_lin(i_log10, digit_r), term_shift);
+    else if (i_init) term_log = align(elem_r_log_first(i_log10, i_first_index), 0);
+
+    term_extra = '0;
+    extra_subtract = 1'b0;
+    if (i_apply && series) begin
+      term_extra = align(elem_r_quad(i_log10, digit_r), term_shift + int'(i_index));
+    end else if (i_init && i_k_valid) begin
+      term_extra = acc_t'(i_k_digits) << (4 * ELEM_R_A_FRAC);
+      extra_subtract = i_k_negative;
+    end else if (i_unit) begin
+      term_extra = acc_t'(1) << (4 * ELEM_R_A_FRAC);
     end
-    if (i_init) begin
-      {acc_carry_nxt, acc_sum_nxt} = cs_add(
-          acc_sum_nxt, acc_carry_nxt, align(elem_r_log_first(i_log10, i_first_index), 0), 1'b1);
-      if (i_k_valid) begin
-        {acc_carry_nxt, acc_sum_nxt} = cs_add(
-            acc_sum_nxt, acc_carry_nxt, acc_t'(i_k_digits) << (4 * ELEM_R_A_FRAC), i_k_negative);
-      end
+
+    term_cube = '0;
+    if (i_apply && series) begin
+      term_cube = align(elem_r_cube(i_log10, digit_r), term_shift + 2 * int'(i_index));
     end
-    if (i_apply) begin
-      if (!series) begin
-        {acc_carry_nxt, acc_sum_nxt} =
-            cs_add(acc_sum_nxt, acc_carry_nxt,
-                   align(elem_r_tbl(i_log10, i_index, digit_r), term_shift), 1'b1);
-      end else begin
-        {acc_carry_nxt, acc_sum_nxt} = cs_add(
-            acc_sum_nxt, acc_carry_nxt, align(elem_r_lin(i_log10, digit_r), term_shift), 1'b1);
-        {acc_carry_nxt, acc_sum_nxt} = cs_add(
-          acc_sum_nxt,
-          acc_carry_nxt,
-          align(
-            elem_r_quad(i_log10, digit_r), term_shift + int'(i_index)
-          ),
-          1'b0
-        );
-      end
-    end
+
+    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_r, acc_carry_r, term_product, product_subtract);
+    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_log, log_subtract);
+    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_extra, extra_subtract);
+    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_cube, i_apply && series);
   end
 
   always_ff @(posedge i_clk) begin
@@ -232,14 +285,28 @@ module vdf_elem_log
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_select && i_apply));
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_apply, i_init, i_unit}));
+
   // the digit stays inside -9..9 without clamping
+  function automatic int west_value(est_t west);
+    int value;
+    value = 0;
+    for (int i = EST_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(west[4*i+:4]);
+    return west[4*EST_DIGITS-1-:4] >= 4'd5 ? value - 100000 : value;
+  endfunction
+
+  int west_now;
+  int west_next;
+
+  assign west_now  = west_value(i_west);
+  assign west_next = 10 * (west_now + 1000 * int'(digit_r));
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_select |-> (i_index == INDEX_W'(2) ? 1'b1 :
-                    rounded_value > -19 * HALF_UNIT && rounded_value < 19 * HALF_UNIT));
+      i_select && i_index != INDEX_W'(2) |-> west_now >= -19 * HALF_UNIT && west_now < 19 * HALF_UNIT);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apply && int'(i_index) >= SHADOW_FIRST |->
-      rounded_value > -19 * HALF_UNIT && rounded_value < 19 * HALF_UNIT);
+      west_next >= -19 * HALF_UNIT && west_next < 19 * HALF_UNIT);
 `endif
 
 endmodule

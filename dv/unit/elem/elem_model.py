@@ -24,8 +24,6 @@ ERROR_LIMIT = 0.5 / 10 ** (pkg.SNAP_DIGITS - 2)
 # BCD vectors hold one digit per byte of a Python integer, least significant digit first.
 TO_ASCII = bytes(48 + v if v < 10 else 63 for v in range(256))
 FROM_ASCII = bytes((v - 48) if 48 <= v < 58 else 0 for v in range(256))
-UNITS = bytes(v % 10 for v in range(256))
-TENS = bytes(v // 10 for v in range(256))
 
 
 class Lanes:
@@ -60,6 +58,16 @@ class Lanes:
             h |= 1
         return s, h
 
+    # one carry-save step on an operand that is already complemented, with the carry slot given
+    def add_raw(self, s, h, x, carry_in):
+        t = s + h + x
+        carry = ((t + self.k118) >> 7) & self.ones
+        s = t - carry * 10
+        h = (carry << 8) & self.mask
+        if carry_in:
+            h |= 1
+        return s, h
+
     def shift_left(self, s, h):
         return (s << 8) & self.mask, (h << 8) & self.mask
 
@@ -90,9 +98,9 @@ def place(source, shift, negate):
     return nines(value, pkg.W_DIGITS) if negate else value
 
 
-# alignment of a signed table term into the accumulator frame, floor of term * 10^(1 - shift)
+# alignment of a signed table term into the accumulator frame, floor of term * 10^-shift
 def align(term, shift):
-    value = signed(term, 10 ** pkg.T_DIGITS) * 10
+    value = signed(term, 10 ** pkg.T_DIGITS) * 10 ** (pkg.A_FRAC - pkg.T_FRAC)
     return (value // 10 ** shift) % B_MOD
 
 
@@ -207,7 +215,7 @@ def logarithm(kind, norm, adj, precision, trace):
     sigma = zeros - 2 if near and zeros > 2 else 0
     start = sigma + 2
 
-    acc = -signed(pkg.LOG_FIRST[(is_log10, index)], 10 ** pkg.T_DIGITS) * 10
+    acc = -signed(align(pkg.LOG_FIRST[(is_log10, index)], 0), B_MOD)
     if is_log10:
         acc += k * 10 ** pkg.A_FRAC
     elif k:
@@ -240,11 +248,12 @@ def logarithm(kind, norm, adj, precision, trace):
             trace.max_w = max(trace.max_w, abs(exact) / 10 ** pkg.FRAC)
 
         shift = j - sigma
-        if j <= pkg.J_TABLE:
+        if j <= (pkg.J_TABLE if precision == 34 else pkg.J_TABLE_D64):
             acc -= signed(align(pkg.TBL[(is_log10, j, digit)], shift), B_MOD)
         else:
             acc -= signed(align(pkg.LIN[(is_log10, digit)], shift), B_MOD)
             acc += signed(align(pkg.QUAD[(is_log10, digit)], shift + j), B_MOD)
+            acc -= signed(align(pkg.CUBE[(is_log10, digit)], shift + 2 * j), B_MOD)
 
         ws, wh = log_step(ws, wh, digit, j, wrap)
 
@@ -260,27 +269,42 @@ def logarithm(kind, norm, adj, precision, trace):
     return negative, magnitude, -(pkg.A_FRAC + sigma)
 
 
-# W = 10 (W + e) + e W 10^(1-j): the digit term, the three multiple vectors of the unsigned sum
-# and carries, and the wrap correction, as five carry-save steps
+# units and tens of |e| times a digit value of 0 to 10, as nine's complements for a negative e
+def product_tables(digit):
+    magnitude = abs(digit)
+    units, tens = bytearray(256), bytearray(256)
+    for value in range(11):
+        product = magnitude * value
+        units[value], tens[value] = product % 10, product // 10
+        if digit < 0:
+            units[value], tens[value] = 9 - units[value], 9 - tens[value]
+    return bytes(units), bytes(tens)
+
+
+PRODUCT_TABLES = {digit: product_tables(digit) for digit in range(-9, 10)}
+
+
+# W = 10 (W + e) + e W 10^(1-j): the wrap correction, then the units and the tens of the multiple
+# of the shifted sum digits plus carry bits, with the digit term 10 e in the top units digit
 def log_step(ws, wh, digit, j, wrap):
     magnitude = abs(digit)
     negative = digit < 0
-    shift = j - 1
-    product = (ws * magnitude).to_bytes(W.digits, "big")
-    units = int.from_bytes(product.translate(UNITS), "big") >> (8 * shift)
-    tens = (int.from_bytes(product.translate(TENS), "big") << 8) >> (8 * shift)
-    tens &= W.mask
-    carries = (wh * magnitude) >> (8 * shift)
-    digit_term = ((10 - magnitude) if negative and magnitude else magnitude) << (8 * (W.digits - 1))
+    width = W.digits + 1
+    shifted = ((ws + wh) << 8) >> (8 * (j - 1))
+    digits = shifted.to_bytes(width, "big")
+    unit_table, ten_table = PRODUCT_TABLES[digit]
+    units = int.from_bytes(digits.translate(unit_table), "big") >> 8
+    tens = int.from_bytes(digits.translate(ten_table), "big") & W.mask
+    top = 8 * (W.digits - 1)
+    units &= ~(0xFF << top)
+    units |= ((9 - magnitude) if negative else magnitude) << top
     position = W.digits + 1 - j
     wrap_term = magnitude << (8 * position) if wrap and 0 <= position < W.digits else 0
 
     ws, wh = W.shift_left(ws, wh)
-    ws, wh = W.add(ws, wh, digit_term, False)
-    ws, wh = W.add(ws, wh, units, negative)
-    ws, wh = W.add(ws, wh, tens, negative)
-    ws, wh = W.add(ws, wh, carries, negative)
     ws, wh = W.add(ws, wh, wrap_term, not negative)
+    ws, wh = W.add_raw(ws, wh, units, negative)
+    ws, wh = W.add_raw(ws, wh, tens, negative)
     return ws, wh
 
 
