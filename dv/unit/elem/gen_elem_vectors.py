@@ -9,6 +9,11 @@ CLS_ZERO, CLS_FINITE, CLS_INF, CLS_QNAN, CLS_SNAN = range(5)
 FLAG_INVALID, FLAG_DIVZERO = 1, 2
 WORK = Context(prec=90, Emax=10**8, Emin=-10**8)
 FLUSH_CASES = {("exp", 0), ("exp", 1), ("ln", 0), ("ln", 1)}
+# ln of 1.02e5 runs from c1 = 1 and borrows only k ln10, so grants held past its last digit step
+# leave it in the drain state; the flush lands inside that wait
+DRAIN_CASE = (0, CLS_FINITE, 3, 102)
+DRAIN_HOLD = {0: 40, 1: 60}
+DRAIN_FLUSH = {0: 36, 1: 56}
 
 
 def bcd(value):
@@ -165,6 +170,7 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     lines = []
+    holds = []
     for op in OPS:
         for d128 in (0, 1):
             p = FORMATS[d128]["p"]
@@ -180,11 +186,16 @@ def main():
                 case = (0, CLS_FINITE, -1, 123) if op == "exp" else (0, CLS_FINITE, -2, 31416)
                 for cycle in range(sweep):
                     lines.append(line_for(op, d128, 0, *case, flush_at=cycle))
+            holds += [0] * (len(lines) - len(holds))
+    for d128 in (0, 1):
+        lines.append(line_for("ln", d128, 0, *DRAIN_CASE))
+        lines.append(line_for("ln", d128, 0, *DRAIN_CASE, flush_at=DRAIN_FLUSH[d128]))
+        holds += [DRAIN_HOLD[d128]] * 2
     with open(args.out, "w") as out:
-        for line in lines:
+        for line, hold in zip(lines, holds):
             if len(line.split()) == 14:
                 line += " 0"
-            out.write(line + "\n")
+            out.write("%s %d\n" % (line, hold))
 
 
 if __name__ == "__main__":

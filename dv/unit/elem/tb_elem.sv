@@ -24,6 +24,7 @@ module tb_elem;
     int field5;
     int flush_at;
     int nearest_upper;
+    int hold;
   } vector_t;
 
   typedef struct {
@@ -84,6 +85,7 @@ module tb_elem;
   bit       trace;
   int       nearest_total;
   int       nearest_correct;
+  int       drains;
 
   task automatic step();
     @(negedge clk);
@@ -133,7 +135,7 @@ module tb_elem;
       if (line.len() < 2) continue;
       if ($sscanf(
               line,
-              "%s %d %d %d %d %d %h %s %h %d %h %d %d %d %d",
+              "%s %d %d %d %d %d %h %s %h %d %h %d %d %d %d %d",
               v.op,
               v.d128,
               v.rmode,
@@ -148,8 +150,9 @@ module tb_elem;
               v.field4,
               v.field5,
               v.flush_at,
-              v.nearest_upper
-          ) != 15) begin
+              v.nearest_upper,
+              v.hold
+          ) != 16) begin
         fail({"bad vector line ", line});
         continue;
       end
@@ -309,6 +312,8 @@ module tb_elem;
     int elapsed;
     bit done;
     bit flushed;
+    bit drain_seen;
+    bit drain_flush;
     string why;
     tag = next_tag;
     next_tag = next_tag + 1'b1;
@@ -344,6 +349,8 @@ module tb_elem;
     stalls = 0;
     done = 1'b0;
     flushed = 1'b0;
+    drain_seen = 1'b0;
+    drain_flush = 1'b0;
 
     while (!done) begin
       // inputs for this cycle
@@ -364,7 +371,12 @@ module tb_elem;
       end
       #1;
       grant = req && ($urandom_range(99) < 60 || v.flush_at >= 0);
-      borrow_grant = borrow_req && $urandom_range(99) >= refuse_pct;
+      // a vector with a hold refuses every borrow request for its first cycles
+      borrow_grant = borrow_req && $urandom_range(99) >= refuse_pct && cycle - start >= v.hold;
+      if (u_elem.state_r == u_elem.ST_LDRAIN) begin
+        drain_seen = 1'b1;
+        if (flush_valid) drain_flush = 1'b1;
+      end
       if (req && !grant) stalls++;
       if (borrow_req && !borrow_grant) stalls++;
       if (flush_valid) begin
@@ -416,6 +428,13 @@ module tb_elem;
         fail($sformatf("%s d128=%0d timed out", v.op, v.d128));
         done = 1'b1;
       end
+      if (done && v.hold > 0) begin
+        if (!drain_seen) fail($sformatf("%s d128=%0d never drained", v.op, v.d128));
+        else drains++;
+        if (v.flush_at >= 0 && !drain_flush) begin
+          fail($sformatf("%s d128=%0d flush at %0d outside the drain", v.op, v.d128, v.flush_at));
+        end
+      end
       step();
       in_valid = 1'b0;
       // passes leave on the cycle after their grant
@@ -441,6 +460,7 @@ module tb_elem;
     refuse_pct = 30;
     nearest_total = 0;
     nearest_correct = 0;
+    drains = 0;
     trace = $test$plusargs("trace");
     foreach (worst[i, j]) worst[i][j] = 0;
     rst_n = 1'b0;
@@ -477,6 +497,8 @@ module tb_elem;
     $display("measure: roundTiesToEven correctly rounded %0d of %0d", nearest_correct,
              nearest_total);
     if (nearest_correct * 1000 < nearest_total * 999) fail("fewer than 99.9% correctly rounded");
+    $display("measure: ln operations through the drain state %0d", drains);
+    if (drains < 4) fail("fewer than four drain cases ran");
     if (passed == 0) fail("nothing ran");
     $display("tb_elem: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
