@@ -564,14 +564,14 @@ Exp of an argument of decimal128 with ``|x|`` below 10^-20 is taken as the sum 1
 Logarithm
 ~~~~~~~~~
 
-The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it.
+The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it. The decode cycle only registers k and loads the pass list. B takes -ln c1 and k in the next cycle, which is the first cycle of the wait for the first-factor product, and when c1 is one m - 1 is placed into W in the same cycle.
 
-Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in five carry-save steps: the digit at the tens position, the digit multiple of the sum digits and of the carry bits in three vectors shifted right by j-1, and a correction of -e_j 10^(3-j) when the sum of W has wrapped past 50. B takes 10^j ln(1 + e_j 10^-j), shifted right by j, from a table up to j = 22 and from the two series terms e and -e^2/2 (divided by ln10 for log10) beyond.
+Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in three carry-save steps. W is shifted right by j-1 digits straight from its register, so the shift does not wait for the digit. Each shifted sum digit plus its carry bit (0 to 10) and e_j index a product table, which gives the units and the tens digit of the multiple, already as nine's complements for a negative digit. The first step adds the correction -e_j 10^(3-j) when the sum of W has wrapped past 50, the second adds the units vector with 10 e_j in its top digit, and the third adds the tens vector. B takes 10^j ln(1 + e_j 10^-j), shifted right by j - sigma, from a table up to j = 14 (j = 8 in decimal64), and from the three series terms e, -e^2 10^-j / 2 and e^3 10^-2j / 3 (divided by ln10 for log10) beyond. B adds at most four terms in a cycle, each in one carry-save step: a product, the table or linear term, the quadratic term and the cubic term.
 
 The digit is chosen in one of two ways.
 
-* A select cycle rounds the five-digit estimate of W[j] itself. It is used for j = 2, 3 and 4, where j = 2 uses the thresholds of -round(W / (1 + W/100)), and for the first digit of a run.
-* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The multiple of W and the estimate then run in parallel to shorten the path, which ``make synth`` still measures at 173 ps over the cycle.
+* A select cycle rounds the five-digit estimate of W[j] itself. It is used for j = 2, 3 and 4, where j = 2 uses the thresholds of -round(W / (1 + W/100)), and for the first digit of a run. The estimate is compared against 18 constant thresholds as an unsigned BCD number with 5 added to its top digit, which keeps the order of the ten's complement values.
+* From j = 5 on, the cycle that applies e_j also chooses e_(j+1) = -round(10 (West[j] + e_j)), which leaves out e_j W[j] 10^(1-j) (below 0.086). The rounded value lies in -9 to 9, so it is formed from the units digit of West plus e_j (mod 10), the tenths digit and a round-up when the hundredths digit is 5 or more, without a comparison.
 
 The run has 24 digits in decimal64 and 42 in decimal128. B is resolved, its sign taken, and its magnitude is the result.
 
@@ -609,6 +609,8 @@ Borrowed passes
      - 1 (decimal128 2), none when k = 0
 
 The pass list holds up to three passes. ``o_borrow_req`` is raised from a register while a pass waits, a refused request stays up, and a grant in cycle s sends the pass on ``o_pass`` in s+1. A nine-bit line shifts a marker from each grant, and a product on ``i_pass_valid`` is taken only when the marker of a pass of the current operation reaches its end. Products return in issue order and are placed into W or B by the shift recorded with the pass.
+
+A logarithm adds the k ln10 products to B while it iterates. When one of them is still in flight after the last digit step, the sequencer waits in the drain state (ST_LDRAIN) until it has been added, and then resolves B. At the top level this state is not reached. vdf_issue grants a waiting borrow request within four cycles, because it stops issuing multiplies while the request waits, and the multiplier bookings already made move past the entry and exit slots of a borrowed pass within that time. The last product then returns by c+20 (pass list loaded in c+1, two passes each waiting at most four cycles, nine cycles in flight), while the last digit step of a logarithm with c1 = 1 comes in c+29 (c+47), and later still after a first-factor pass. The unit testbench reaches the state by withholding grants.
 
 Final step
 ~~~~~~~~~~
@@ -706,7 +708,7 @@ The operation arrives in cycle c, where the leading zeros are counted and the co
      - c+38 (c+58)
      - c+43 (c+61)
 
-Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass and gives ``o_valid`` in c+27 (c+46). A logarithm near one starts without a pass and gives ``o_valid`` in c+31 (c+49) for a long run. A special argument gives ``o_valid`` in c+3. Every refused borrow request and every cycle without a grant adds one cycle.
+Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass and gives ``o_valid`` in c+27 (c+46). A logarithm with c1 = 1 places m - 1 in c+2, starts its digits in c+3 and gives ``o_valid`` in c+34 (c+52), or in c+32 (c+50) near one when its run starts at j0 >= 5. A special argument gives ``o_valid`` in c+3. Every refused borrow request and every cycle without a grant adds one cycle.
 
 Flush and request
 ~~~~~~~~~~~~~~~~~
@@ -742,7 +744,7 @@ Registers
      - carry-save
    * - logarithm table terms
      - 2, ten's complement
-     - 46
+     - 44
      - constant, rounded to nearest
 
 W is the only register in the digit-selection loop. E follows W one digit step behind, so its carry chain is outside that loop. E keeps 44 fraction digits for a result of at most 34, and B keeps 47.
@@ -820,7 +822,7 @@ The multiple of W is formed from the sum digits and carry bits as unsigned numbe
    * - later steps
      - e_(j+1) = -round(10 (West[j] + e_j) + 0.0056), chosen during step j
 
-The last rule ignores e_j W[j] 10^(1-j), which is at most 0.09 from j = 4, and \|W\| stays below 5.3. The logarithm terms 10^j ln(1 + e 10^-j) and 10^j log10(1 + e 10^-j) come from a table for j <= 22. Beyond it two series terms are used, e and -e^2 10^-j / 2, both divided by ln 10 for log10. The table stops at 22 because the neglected cubic term is then below 10^-7 of a unit of digit p+2 in every accumulator frame, the near-1 frames included.
+The last rule ignores e_j W[j] 10^(1-j), which is at most 0.09 from j = 4, and \|W\| stays below 5.3.
 
 .. list-table:: Digit steps of the logarithm
    :header-rows: 1
@@ -836,6 +838,36 @@ Near 1
 ~~~~~~
 
 An argument with k = 0 and c1 = 1 has m = 1 + u with \|u\| < 0.1, and its logarithm is close to u. An accumulator of fixed scale would lose the leading zeros of u, so the normalization starts later with a scaled accumulator. Let s be the number of zero digits after the leading 1 of m, or for m < 1 the number of leading nines of m less one (all 34 when every digit is a nine). With sigma = max(0, s - 2), the first step is j0 = sigma + 2 with W[j0] = 10^j0 u, every logarithm term is placed sigma digits higher in B, and the result is B 10^-(47 + sigma). The scaled result is then at least 0.95 10^-4, so the relative precision does not depend on u. Other arguments start at j0 = 2.
+
+Logarithm table
+~~~~~~~~~~~~~~~
+
+The logarithm terms 10^j ln(1 + e 10^-j) and 10^j log10(1 + e 10^-j) come from a table for small j. Beyond it three series terms are used, e, -e^2 10^-j / 2 and e^3 10^-2j / 3, each divided by ln 10 for log10. The extent of the table follows from the precision of the result.
+
+The final step needs the datapath value with an error below 0.005 of a unit of digit p+2, that is p+4 digits and a margin. The scaled result is at least 0.95 10^-4, so digit p+2 lies at 10^-(p+6) in B or above, and the error budget is set in that unit.
+
+The first neglected term of the series is e^4 10^-3j / 4, and B takes the term at 10^(sigma-j), so it stands for e^4 10^(sigma-4j) / 4 in B. In the first step of a run \|W\| < 1 and \|e\| <= 1, and after it \|W\| <= 5.3 gives \|e\| <= 5. With the table up to row J, the largest neglected term comes from the second step of a run that starts at sigma = J - 2, and amounts to 156 10^(p-3J) units of digit p+2. It must stay below 10^-5 of a unit, a five-hundredth of the budget, which needs J >= (p + 7.2) / 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Precision of the result
+     - Table rows
+     - Series terms from
+     - Largest neglected term
+   * - decimal64
+     - 16 + 4 digits, error below 0.005 of digit 18
+     - j = 2 to 8
+     - j = 9
+     - 1.6e-6
+   * - decimal128
+     - 34 + 4 digits, error below 0.005 of digit 36
+     - j = 2 to 14
+     - j = 15
+     - 1.6e-6
+
+The table is shared, so it holds rows 2 to 14 for both functions (2 x 13 x 19 entries). The entries keep 44 fraction digits. Each entry is placed at least two digits down in B, so its rounding adds at most 0.5 10^-46 per step, 5e-7 of a unit of digit 36 at the smallest decimal128 result.
 
 Final step
 ~~~~~~~~~~
@@ -877,7 +909,7 @@ The bounds are in units of digit p+2 of the result. Every path must stay below b
      - the same remainder over a scaled result of at least 0.95 10^-4
      - 5.6e-4
    * - ln, log10
-     - table rounding, series terms, floors in B, truncation of the W multiples
+     - table rounding, the neglected series term, floors in B, truncation of the W multiples
      - below 5e-5
 
 The sum stays below 7e-4, about a seventh of b, so every result is faithful. Under roundTiesToEven a result can be wrong only when x lies within 7e-6 ulp of a midpoint.

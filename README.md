@@ -141,7 +141,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves.
 - Coverage is Verilator's line coverage. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, and never counts an arm that ends in `return`, so four functions in vdf_unpack, vdf_round and vdf_elem are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Combinational blocks also run before reset on random register values, so an arm can count without being reached in operation.
-- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, is never entered by any test. Its arm counts as covered only from the cycles before reset.
+- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `make pnr` is not built.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. It passed on a build with vdf_top, vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_retire and vdf_lsq as netlists of an earlier synthesis and the other units from RTL (`make gate` with `GATE_FLAGS="--only top --rtl ..."`).
