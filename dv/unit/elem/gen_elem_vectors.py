@@ -10,7 +10,7 @@ FLAG_INVALID, FLAG_DIVZERO = 1, 2
 WORK = Context(prec=90, Emax=10**8, Emin=-10**8)
 FLUSH_CASES = {("exp", 0), ("exp", 1), ("ln", 0), ("ln", 1)}
 # ln of 1.02e5 runs from c1 = 1 and borrows only k ln10, so grants held past its last digit step
-# leave it in the drain state; the flush lands inside that wait
+# leave it in the drain state, and the flush lands inside that wait
 DRAIN_CASE = (0, CLS_FINITE, 3, 102)
 DRAIN_HOLD = {0: 40, 1: 60}
 DRAIN_FLUSH = {0: 36, 1: 56}

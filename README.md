@@ -92,7 +92,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | F F F F A pattern and random add and FMA mix, real pipes | 1 per cycle | 1.000 and 1.000 | `make test` (top_mul_throughput) |
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles), 0.887 (data at 15 cycles) | `make test` (ctrl_tput_fma, ctrl_tput_fma_load15) |
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
-| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
+| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, 49,333 correctly rounded (99.992%) and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through reset and a short traffic phase, then `top_smoke` on the netlists in Verilator (`GATE_FLAGS="--only reset"` runs the first part alone; not in CI) |
 | `make model-check` |
 | RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
@@ -136,6 +136,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - vdf_unpack alone has -324 ps under the shared port budget, on the path from the BID source select through the first stage of the shared converter. In vdf_top the select comes from a register of vdf_issue and the path has +276 ps, but a unit-by-unit layout with the one SDC would need a tighter budget on that input or a register in front of the converter.
 - The whole block has 629,877 cells and 73,483 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
 - Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
+- Four decimal128 ln results of `make accuracy`, all within 10^-32 of 1 and next to a rounding midpoint, are faithful but not correctly rounded. Beyond the logarithm table the cubic series term is floored into B even when it lies wholly below its last digit, which adds one unit of B in the same direction at every step with a negative digit. Leaving the term out past that point corrects all four in the bit-accurate model but has not been run on the RTL.
 - Decimal64 exp takes 47 of its 48 cycles, so one refused borrow request during its range reduction would exceed the figure.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
