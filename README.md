@@ -92,7 +92,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | F F F F A pattern and random add and FMA mix, real pipes | 1 per cycle | 1.000 and 1.000 | `make test` (top_mul_throughput) |
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles), 0.887 (data at 15 cycles) | `make test` (ctrl_tput_fma, ctrl_tput_fma_load15) |
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
-| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
+| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, 49,333 correctly rounded (99.992%) and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through reset and a short traffic phase, then `top_smoke` on the netlists in Verilator (`GATE_FLAGS="--only reset"` runs the first part alone; not in CI) |
 | `make model-check` |
 | RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
@@ -137,11 +137,12 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The whole block has 629,877 cells and 73,483 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
 - Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
 - The elementary figures above are taken with immediate grants. Under sustained multiplier and round traffic a borrowed pass waits up to 4 cycles and the result up to 13 cycles for a round slot, so the booking rules allow 55 cycles in vdf_elem for decimal64 exp, 59 for 10^x and 64 for ln and log10, above the 48 of the requirements (77, 81 and 85 in decimal128). These bounds come from the microarchitecture manual, not from a test. Most of the excess is the wait for the round slot, which needs vdf_issue to book the slot of a late result ahead of its request.
+- Four decimal128 ln results of `make accuracy`, all within 10^-32 of 1 and next to a rounding midpoint, are faithful but not correctly rounded. Beyond the logarithm table the cubic series term is floored into B even when it lies wholly below its last digit, which adds one unit of B in the same direction at every step with a negative digit. Leaving the term out past that point corrects all four in the bit-accurate model but has not been run on the RTL.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves.
 - Coverage is Verilator's line coverage. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, and never counts an arm that ends in `return`, so four functions in vdf_unpack, vdf_round and vdf_elem are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Combinational blocks also run before reset on random register values, so an arm can count without being reached in operation.
-- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, is never entered by any test. Its arm counts as covered only from the cycles before reset.
+- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `make pnr` is not built.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. It passed on a build with vdf_top, vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_retire and vdf_lsq as netlists of an earlier synthesis and the other units from RTL (`make gate` with `GATE_FLAGS="--only top --rtl ..."`).
