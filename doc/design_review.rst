@@ -45,7 +45,7 @@ The architecture was reviewed before design work against the requirements alone,
      - ``top_elem_near1`` (ln and log10 of 1 + 10^-k and 1 - 10^-k for every k up to the precision) and ``make accuracy``
    * - A decimal128 elementary iteration of about 40 digits does not fit one cycle, giving about 107 cycles for exp.
      - medium
-     - W is kept in a redundant form. E is kept non-redundant, since its update is off the digit-selection loop and holds one carry chain. ``make synth`` measures the E update at -285 ps and the two halves of the W recurrence at -173 ps and -101 ps, so the iteration does not yet fit the cycle (see the known issues).
+     - W and E are kept in redundant forms, and the antilogarithm digit only selects one of ten rows loaded a step ahead. ``make synth-vdf_elem_iter`` measures the E step at +610 ps, the antilogarithm W step at -18 ps and the logarithm W step at -45 ps between registers, so the iteration does not yet fit the cycle (see the known issues).
      - ``top_elem_latency`` (worst decimal128 cycles in vdf_elem against 100) and ``make synth`` (slack of u_elem)
    * - Remainder with distant exponents needs about 12,300 quotient digits against the 44-cycle figure.
      - decision

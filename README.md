@@ -132,7 +132,7 @@ Every one of the 567 failing endpoints of the whole block is in vdf_elem, listed
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
-- vdf_elem misses the 2,604 ps clock by 1,051 ps in `make synth`, after two synthesis attempts, with these failing paths. The start of ln and log10 runs from the normalized coefficient through the normalization decode, the placement shift of the coefficient and the accumulator add in one cycle (-1,051 ps into the accumulator sum, -994 ps into its carries). The E update runs from the step index through the shifted multiples of E and the 45-digit carry chain (-285 ps). The digit recurrence misses in both of its cycles, from the selected digit to W (-173 ps) and from W to the next digit (-101 ps). Each needs an RTL change (a register after the normalization decode, an E kept in the architecture's redundant form, and a shorter digit selection) that has not been made. A redundant E needs a resolve cycle that would put decimal64 exp at exactly 48 cycles.
+- vdf_elem misses the 2,604 ps clock by 1,051 ps in `make synth`, after two synthesis attempts, with these failing paths. The start of ln and log10 runs from the normalized coefficient through the normalization decode, the placement shift of the coefficient and the accumulator add in one cycle (-1,051 ps into the accumulator sum, -994 ps into its carries). The logarithm digit recurrence misses from the selected digit to W (-173 ps). Each needs an RTL change (a register after the normalization decode and a shorter logarithm step) that has not been made. Since then E is kept in carry-save form and the antilogarithm digit selects registered rows. `make synth-vdf_elem_iter` then measures the E step at +610 ps and the antilogarithm W step at -18 ps between registers (the logarithm W step at -45 ps between registers and -783 ps from its digit input under the port budget). The antilogarithm W step still misses on a 55-cell path from the hundredths digit of W that has not been traced to its source.
 - vdf_unpack alone has -324 ps under the shared port budget, on the path from the BID source select through the first stage of the shared converter. In vdf_top the select comes from a register of vdf_issue and the path has +276 ps, but a unit-by-unit layout with the one SDC would need a tighter budget on that input or a register in front of the converter.
 - The whole block has 629,877 cells and 73,483 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
 - Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
