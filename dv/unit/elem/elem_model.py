@@ -24,6 +24,8 @@ ERROR_LIMIT = 0.5 / 10 ** (pkg.SNAP_DIGITS - 2)
 # BCD vectors hold one digit per byte of a Python integer, least significant digit first.
 TO_ASCII = bytes(48 + v if v < 10 else 63 for v in range(256))
 FROM_ASCII = bytes((v - 48) if 48 <= v < 58 else 0 for v in range(256))
+UNITS = bytes(v % 10 for v in range(256))
+TENS = bytes(v // 10 for v in range(256))
 
 
 class Lanes:
