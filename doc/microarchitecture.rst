@@ -569,6 +569,10 @@ The unit is split into five modules. vdf_elem holds the operation, the sequencer
      - 5 integer, 47 fraction
      - BCD sum digits and one carry bit per digit
      - logarithm result, k ln10 - A or k - A
+   * - B product
+     - 5 integer, 47 fraction, and a sign
+     - plain BCD
+     - k ln10 product placed for B, added in the cycle after it is taken
    * - digit
      - one signed digit, -9 to 9
      - two's complement
@@ -642,7 +646,7 @@ Borrowed passes
 
 The pass list holds up to three passes. ``o_borrow_req`` is raised from a register while a pass waits, a refused request stays up, and a grant in cycle s sends the pass on ``o_pass`` in s+1. A nine-bit line shifts a marker from each grant, and a product on ``i_pass_valid`` is taken only when the marker of a pass of the current operation reaches its end. Products return in issue order and are placed into W or B by the shift recorded with the pass.
 
-A logarithm adds the k ln10 products to B while it iterates. When one of them is still in flight after the last digit step, the sequencer waits in the drain state (ST_LDRAIN) until it has been added, and then resolves B. At the top level this state is not reached. vdf_issue grants a waiting borrow request within four cycles, because it stops issuing multiplies while the request waits, and the multiplier bookings already made move past the entry and exit slots of a borrowed pass within that time. The last product then returns by c+20 (pass list loaded in c+1, two passes each waiting at most four cycles, nine cycles in flight), while the last digit step of a logarithm with c1 = 1 comes in c+29 (c+47), and later still after a first-factor pass. The unit testbench reaches the state by withholding grants.
+A logarithm adds the k ln10 products to B while it iterates. A product is placed and registered in the cycle it is taken, and B adds it in the next cycle. The register is loaded without the flush condition, so neither the flush tag nor the product input reaches the accumulator in the same cycle. A flushed product does no harm, because B is cleared at the next accept. When a product is taken in or after the last digit step, or is still in flight then, the sequencer waits in the drain state (ST_LDRAIN) until it has been added, and then resolves B. At the top level this state is not reached. vdf_issue grants a waiting borrow request within four cycles, because it stops issuing multiplies while the request waits, and the multiplier bookings already made move past the entry and exit slots of a borrowed pass within that time. The last product then returns by c+20 (pass list loaded in c+1, two passes each waiting at most four cycles, nine cycles in flight) and reaches B in c+21, while the last digit step of a logarithm with c1 = 1 comes in c+29 (c+47), and later still after a first-factor pass. The unit testbench reaches the state by withholding grants.
 
 Final step
 ~~~~~~~~~~

@@ -347,15 +347,19 @@ module vdf_elem
   logic log_resolve;
   logic log_settle;
   logic acc_add;
-  logic passes_pending;
+  logic acc_product_capture;
+  logic acc_product_valid_r;
+  logic [B_BITS-1:0] acc_product_r;
+  logic acc_product_negate_r;
+  logic products_due;
   logic signed [4:0] log_digit;
   logic [19:0] west;
   logic [B_BITS-1:0] log_magnitude;
   logic log_negative;
 
-  assign passes_pending = (return_ptr_r + SLOT_W'(product_taken)) != pass_count_r;
+  assign products_due = return_ptr_r != pass_count_r;
 
-  assign last_index = d128 ? ELEM_R_ITER_D128 : ELEM_R_ITER_D64;
+  assign last_index   = d128 ? ELEM_R_ITER_D128 : ELEM_R_ITER_D64;
 
   always_comb begin
     state_nxt = state_r;
@@ -486,21 +490,22 @@ module vdf_elem
 
       ST_LSELECT: begin
         log_select = 1'b1;
-        acc_add = product_taken;
+        acc_add = acc_product_valid_r;
         state_nxt = ST_LAPPLY;
       end
 
+      // A product taken in the last digit step reaches B a cycle later, from the drain state.
       ST_LAPPLY: begin
         log_apply = 1'b1;
-        acc_add   = product_taken;
+        acc_add   = acc_product_valid_r;
         index_nxt = index_r + 1'b1;
-        if (index_r == log_last_r) state_nxt = passes_pending ? ST_LDRAIN : ST_LRESOLVE;
+        if (index_r == log_last_r) state_nxt = products_due ? ST_LDRAIN : ST_LRESOLVE;
         else if (int'(index_r) + 1 <= ELEM_R_SLOW_LAST) state_nxt = ST_LSELECT;
       end
 
       ST_LDRAIN: begin
-        acc_add = product_taken;
-        if (!passes_pending) state_nxt = ST_LRESOLVE;
+        acc_add = acc_product_valid_r;
+        if (!products_due) state_nxt = ST_LRESOLVE;
       end
 
       ST_LRESOLVE: begin
@@ -559,16 +564,30 @@ module vdf_elem
 
   // logarithm digit selection and accumulator
   logic [B_BITS-1:0] acc_addend;
-
   logic acc_negate;
+
+  // The product for B is placed and registered before it is added, without the flush, to keep
+  // the late product and flush inputs out of the accumulator. B is cleared at the next accept.
+  assign acc_product_capture = i_pass_valid && in_flight_r[IN_FLIGHT-1] &&
+      (state_r == ST_LSELECT || state_r == ST_LAPPLY || state_r == ST_LDRAIN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acc_product_valid_r <= 1'b0;
+    else acc_product_valid_r <= acc_product_capture;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_product_capture) begin
+      acc_product_r <= place_acc(i_pass_prod, pass_shift_r[return_ptr_r]);
+      acc_product_negate_r <= pass_neg_r[return_ptr_r];
+    end
+  end
 
   // the decode cycle places x itself, for exp near one
   assign acc_addend = state_r == ST_DECODE ? place_acc(
       prod_t'(norm_r), -SHIFT_W'(adj_r + exp_t'(ELEM_R_A_FRAC - DIGITS + 1))
-  ) : place_acc(
-      i_pass_prod, pass_shift_r[return_ptr_r]
-  );
-  assign acc_negate = state_r == ST_DECODE ? sign_r : pass_neg_r[return_ptr_r];
+  ) : acc_product_r;
+  assign acc_negate = state_r == ST_DECODE ? sign_r : acc_product_negate_r;
 
   vdf_elem_log #(
       .INDEX_W(INDEX_W)
