@@ -587,7 +587,7 @@ Exp and 10^x both compute e^m with m in (-ln10, 1). The argument is first brough
 * exp with ``|x| >= 1`` takes k = floor(|x|/ln10), plus one when x is positive, from an estimate inside the unit. The decode cycle multiplies the six leading digits of x by 0.434294 as column sums of the partial products, folded into sum digits and carry bits, and the next cycle resolves them and takes the integer digits. The products k ln10 (one pass, two in decimal128) are then subtracted from 10x in W.
 * 10^x takes k = ceil(x) and m = (x - k) ln10, from two passes of the fraction digits against ln10 (three in decimal128). A positive argument adds -10 ln10 to W as a constant.
 
-W starts as W[1] = 10m. The three leading digits of W[1] select the first factor E[2] from a table of 356 entries, with W[2] = 10 W[1] - 100 ln E[2]. For j = 2 to J the digit e_j is the integer part of the four leading positions of W, rounded on the tenths. Each position counts its sum digit plus its carry bit, without the carry from below, and the four positions are combined in parallel. The step is
+W starts as W[1] = 10m. The three leading digits of W[1] select the first factor E[2] from a table of 356 entries, with W[2] = 10 W[1] - 100 ln E[2]. For j = 2 to J the digit e_j is the integer part of the three leading positions of W (tens, units and tenths), rounded on the tenths. Each position counts its sum digit plus its carry bit, without the carry from below, and the three positions are combined in parallel. The hundredths are not read, because the round-up on them lay on the longest path of the step. The step is
 
     W[j+1] = 10 W[j] - 10 e_j + c_j(e_j), with c_j(e) = 10 e - 10^(j+1) ln(1 + e 10^-j)
 
@@ -606,7 +606,7 @@ Logarithm
 
 The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it. The decode cycle only registers k and loads the pass list. B takes -ln c1 and k in the next cycle, which is the first cycle of the wait for the first-factor product, and when c1 is one m - 1 is placed into W in the same cycle.
 
-Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in three carry-save steps. W is shifted right by j-1 digits straight from its register, so the shift does not wait for the digit. Each shifted sum digit plus its carry bit (0 to 10) and e_j index a product table, which gives the units and the tens digit of the multiple, already as nine's complements for a negative digit. The first step adds the correction -e_j 10^(3-j) when the sum of W has wrapped past 50, the second adds the units vector with 10 e_j in its top digit, and the third adds the tens vector. B takes 10^j ln(1 + e_j 10^-j), shifted right by j - sigma, from a table up to j = 14 (j = 8 in decimal64), and from the three series terms e, -e^2 10^-j / 2 and e^3 10^-2j / 3 (divided by ln10 for log10) beyond. B adds at most four terms in a cycle, each in one carry-save step: a product, the table or linear term, the quadratic term and the cubic term.
+Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in three carry-save steps. W is shifted right by j-1 digits straight from its register, so the shift does not wait for the digit. Each shifted sum digit plus its carry bit (0 to 10) and e_j index a product table, which gives the units and the tens digit of the multiple, already as nine's complements for a negative digit. The first step adds the correction -e_j 10^(3-j) when the sum of W has wrapped past 50, which is read from the tens position of W alone, the second adds the units vector with 10 e_j in its top digit, and the third adds the tens vector. B takes 10^j ln(1 + e_j 10^-j), shifted right by j - sigma, from a table up to j = 14 (j = 8 in decimal64), and from the three series terms e, -e^2 10^-j / 2 and e^3 10^-2j / 3 (divided by ln10 for log10) beyond. B adds at most four terms in a cycle, each in one carry-save step: a product, the table or linear term, the quadratic term and the cubic term.
 
 The digit is chosen in one of two ways.
 
@@ -838,7 +838,7 @@ The estimate q of \|x\| / ln 10 truncates x after its sixth digit (at most 0.1 b
 
 The first digit generalizes the single e_1 of the reference. W[1] = 10 m is read to its tenths digit from the three leading digits of the redundant sum (index v from -250 to 105, estimate error below 0.112). The entry holds E[2] = exp(m_c), rounded to three fraction digits, and 100 ln E[2] in W format, where m_c = (v/10 + 0.0555)/10 is the centre of the interval of m that v stands for. The reference needs half- and quarter-step values because its factor must come from a short list while its index is coarse. Here the index resolves m to 0.01, so each entry carries its own four-digit factor, and W[2] = 10 W[1] - 100 ln E[2] satisfies \|W[2]\| <= 1.2.
 
-From j = 2 the digit is chosen by rounding an estimate of W[j]. The estimate adds the four leading sum digits and the carry bits at those positions without the carry from below, so it lies between W - 0.0112 and W. The digit is the integer part of the estimate plus one when its tenths and hundredths reach 0.50, which keeps W[j] - e_j in [-0.5, 0.512). The step is
+From j = 2 the digit is chosen by rounding an estimate of W[j]. The estimate adds the three leading sum digits (tens, units and tenths) and the carry bits at those positions without the carry from below, so it lies between W - 0.112 and W. The digit is the integer part of the estimate plus one when its tenths position is 5 or more. A tenths position of at most 4 leaves W[j] - e_j below 0.4 + 0.112, and one of at least 5 leaves it at -0.5 or above, so W[j] - e_j stays in [-0.5, 0.512). Reading the hundredths as well would narrow this only to [-0.5, 0.502), which the bounds below do not need. The step is
 
     W[j+1] = 10 W[j] - 10^(j+1) ln(1 + e_j 10^-j) = 10 W[j] - 10 e_j + c_j(e_j)
 
@@ -870,7 +870,7 @@ Each step multiplies M = 1 + W 10^-j by (1 + e_j 10^-j) and subtracts the logari
 
     W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j)
 
-The multiple of W is formed from the sum digits and carry bits as unsigned numbers and corrected when the redundant sum has wrapped modulo 100. The wrap is read from the five-digit estimate. It cannot be mistaken because \|W\| <= 10.5 keeps the unsigned sum away from 50.
+The multiple of W is formed from the sum digits and carry bits as unsigned numbers and corrected when the redundant sum has wrapped modulo 100. The wrap is taken as a tens position (sum digit plus carry bit) of 5 or more. The positions below it add less than 11.2 to the unsigned sum, and \|W\| <= 10.5 keeps that sum at 10.5 or below when it has not wrapped and at 89.5 or above when it has. The tens position is then at most 1 or at least 8, so the test cannot be mistaken.
 
 .. list-table:: Digit selection of the logarithm
    :header-rows: 1

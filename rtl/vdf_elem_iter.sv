@@ -87,7 +87,6 @@ module vdf_elem_iter
   logic        [   4:0] lead_tens;
   logic        [   4:0] lead_units;
   logic        [   4:0] lead_tenths;
-  logic        [   4:0] lead_hundredths;
   logic                 round_up;
   logic        [   6:0] lead_value;
   logic signed [   4:0] digit;
@@ -98,10 +97,10 @@ module vdf_elem_iter
   assign lead_tens = {1'b0, w_sum_r[4*(WD-1)+:4]} + 5'(w_carry_r[WD-1]);
   assign lead_units = {1'b0, w_sum_r[4*(WD-2)+:4]} + 5'(w_carry_r[WD-2]);
   assign lead_tenths = {1'b0, w_sum_r[4*(WD-3)+:4]} + 5'(w_carry_r[WD-3]);
-  assign lead_hundredths = {1'b0, w_sum_r[4*(WD-4)+:4]} + 5'(w_carry_r[WD-4]);
 
-  // rounds up when the tenths and hundredths reach 0.50
-  assign round_up = lead_tenths >= 5'd5 || (lead_tenths == 5'd4 && lead_hundredths == 5'd10);
+  // The hundredths are left out of the round-up to shorten the step. The estimate then lies up to
+  // 0.112 below W, which still keeps W - e inside [-0.5, 0.512).
+  assign round_up = lead_tenths >= 5'd5;
 
   always_comb begin
     lead_value = 7'(lead_tens == 5'd10 ? 5'd0 : lead_tens) * 7'd10 + 7'(lead_units) + 7'(round_up);
@@ -175,7 +174,9 @@ module vdf_elem_iter
     log_raw_carry = ripple;
   end
 
-  assign log_wrap = log_raw_carry || log_field[4*LOG_EST_DIGITS-1-:4] >= 4'd5;
+  // The wrap is read from the tens position alone, without the ripple of the estimate. With
+  // |W| <= 10.5 that position is at most 1 for an unwrapped sum and at least 8 for a wrapped one.
+  assign log_wrap = lead_tens >= 5'd5;
   assign log_negative = i_log_digit[4];
   assign log_magnitude = log_negative ? 4'(-i_log_digit) : 4'(i_log_digit);
 
@@ -529,6 +530,14 @@ module vdf_elem_iter
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_log_step |-> i_index >= ITER_INDEX_W'(2));
+
+  // the one-digit wrap agrees with the five-digit estimate
+  logic log_field_wrap;
+
+  assign log_field_wrap = log_raw_carry || log_field[4*LOG_EST_DIGITS-1-:4] >= 4'd5;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_log_step |-> log_wrap == log_field_wrap);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_add_valid, i_first, i_step, i_log_step}

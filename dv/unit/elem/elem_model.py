@@ -132,11 +132,11 @@ def antilog_iterate(ws, wh, scale, precision, trace):
 
     last = pkg.ITER_D128 if precision == 34 else pkg.ITER_D64
     for j in range(2, last + 1):
-        field = W.leading(ws, wh, 4) % 10000
-        integer = field // 100
+        field = W.leading(ws, wh, 3) % 1000
+        integer = field // 10
         if integer >= 50:
             integer -= 100
-        digit = integer + (1 if (field // 10) % 10 >= 5 else 0)
+        digit = integer + (1 if field % 10 >= 5 else 0)
         assert abs(digit) <= (1 if j == 2 else pkg.DIGIT_MAX), (j, digit)
         if j > 3:
             trace.max_w = max(trace.max_w, abs(signed(W.value(ws, wh), W.modulus)) / 10 ** pkg.FRAC)
@@ -285,7 +285,8 @@ def logarithm(kind, norm, adj, precision, trace):
     for j in range(start, last + 1):
         raw = W.leading(ws, wh, 5)
         west = signed(raw % 100000, 100000)
-        wrap = raw >= 50000
+        wrap = W.leading(ws, wh, 1) >= 5
+        assert wrap == (raw >= 50000)
         if j == start or j <= pkg.SLOW_LAST:
             rounded = 10 * west + 5
             thresholds = pkg.THR_LOG2 if j == 2 else [(2 * h - 17) * 5000 for h in range(18)]
