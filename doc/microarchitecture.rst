@@ -929,6 +929,8 @@ The first neglected term of the series is e^4 10^-3j / 4, and B takes the term a
      - j = 15
      - 1.6e-6
 
+The cubic term is left out of a step once its shift in B, 3j - sigma, reaches 49 (the 47 fraction digits of B and the 2 integer digits of the entry), because it then lies wholly below the last digit of B. Its floor would add one unit of B at every step with a negative digit and, for results next to a rounding midpoint, push them over it. Leaving it out loses less than one unit of 10^-47 in B per step. The cubic entries have two integer digits and overflow from \|e\| = 6, and the series steps see \|e\| <= 5.
+
 The table is shared, so it holds rows 2 to 14 for both functions (2 x 13 x 19 entries). The entries keep 44 fraction digits. Each entry is placed at least two digits down in B, so its rounding adds at most 0.5 10^-46 per step, 5e-7 of a unit of digit 36 at the smallest decimal128 result.
 
 Final step

@@ -165,10 +165,15 @@ module vdf_elem_log
   acc_t acc_sum_nxt;
   logic [B_DIGITS-1:0] acc_carry_nxt;
   logic series;
+  logic cube_in_range;
   int term_shift;
 
   assign series = int'(i_index) > (i_d128 ? ELEM_R_J_TABLE : ELEM_R_J_TABLE_D64);
   assign term_shift = int'(i_index) - int'(i_sigma);
+
+  // The cubic term is left out once it lies wholly below the last digit of B. Its floor would
+  // otherwise add a unit of B at every step with a negative digit.
+  assign cube_in_range = term_shift + 2 * int'(i_index) < SHIFT_LIMIT;
 
   // At most four terms per cycle: a product or x, a logarithm term, then the quadratic series
   // term, k or the unit, and the cubic series term. The start terms and the digit terms never
@@ -203,14 +208,15 @@ module vdf_elem_log
     end
 
     term_cube = '0;
-    if (i_apply && series) begin
+    if (i_apply && series && cube_in_range) begin
       term_cube = align(elem_r_cube(i_log10, digit_r), term_shift + 2 * int'(i_index));
     end
 
     {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_r, acc_carry_r, term_product, product_subtract);
     {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_log, log_subtract);
     {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_extra, extra_subtract);
-    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_cube, i_apply && series);
+    {acc_carry_nxt, acc_sum_nxt} =
+        cs_add(acc_sum_nxt, acc_carry_nxt, term_cube, i_apply && series && cube_in_range);
   end
 
   always_ff @(posedge i_clk) begin
@@ -286,6 +292,10 @@ module vdf_elem_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_select && i_apply));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_apply, i_init, i_unit}));
+
+  // the cubic entries overflow their two integer digits from |e| = 6
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apply && series |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
 
   // the digit stays inside -9..9 without clamping
   function automatic int west_value(est_t west);

@@ -91,6 +91,8 @@ W = Lanes(pkg.W_DIGITS)
 L = Lanes(pkg.E_DIGITS - 1)
 E_MOD = 10 ** pkg.E_DIGITS
 B_MOD = 10 ** pkg.B_DIGITS
+# shift from which a series term lies wholly below the last digit of B
+CUBE_LIMIT = pkg.T_DIGITS + pkg.A_FRAC - pkg.T_FRAC
 
 
 def signed(value, modulus):
@@ -303,7 +305,9 @@ def logarithm(kind, norm, adj, precision, trace):
         else:
             acc -= signed(align(pkg.LIN[(is_log10, digit)], shift), B_MOD)
             acc += signed(align(pkg.QUAD[(is_log10, digit)], shift + j), B_MOD)
-            acc -= signed(align(pkg.CUBE[(is_log10, digit)], shift + 2 * j), B_MOD)
+            assert abs(digit) <= 5, (j, digit)
+            if shift + 2 * j < CUBE_LIMIT:
+                acc -= signed(align(pkg.CUBE[(is_log10, digit)], shift + 2 * j), B_MOD)
 
         ws, wh = log_step(ws, wh, digit, j, wrap)
 
