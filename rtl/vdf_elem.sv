@@ -40,13 +40,13 @@ module vdf_elem
   localparam int SHIFT_BIAS = 48;
   localparam int IN_FLIGHT = MUL_LAT_D64 + 1;
   localparam int K_DIGITS = 5;
+  localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
   localparam int HUGE_ADJ = 4;
-  localparam int PROD_TOP = PROD_DIGITS - 1;
 
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_DECODE,
-    ST_WAIT_K,
+    ST_ESTIMATE_K,
     ST_WAIT_M,
     ST_FIRST,
     ST_ITER,
@@ -65,7 +65,6 @@ module vdf_elem
   typedef enum logic [1:0] {
     CONST_LN10_HI,
     CONST_LN10_LO,
-    CONST_INV_LN10,
     OPERAND_NORM
   } pass_const_e;
 
@@ -107,7 +106,6 @@ module vdf_elem
   function automatic coef_t pass_operand(pass_const_e sel, coef_t norm);
     case (sel)
       CONST_LN10_LO: return ELEM_LN10_LO;
-      CONST_INV_LN10: return ELEM_INV_LN10_HI;
       OPERAND_NORM: return norm;
       default: return ELEM_LN10_HI;
     endcase
@@ -248,15 +246,76 @@ module vdf_elem
   assign grant_taken   = borrow_req_r && i_borrow_grant && !flush_hit;
   assign product_taken = i_pass_valid && in_flight_r[IN_FLIGHT-1] && !flush_hit;
 
-  // exponent estimate from the first pass
+  // Exponent estimate k = floor(|x| / ln 10), plus one for x > 0, from the six leading digits of
+  // x and six digits of 1/ln 10. The decode cycle sums the columns of the partial products and
+  // folds them twice into sum digits and carry bits, and the next cycle resolves them.
+  logic [4*K_COLUMNS-1:0] k_sum_nxt;
+  logic [4*K_COLUMNS-1:0] k_carry_nxt;
+  logic [4*K_COLUMNS-1:0] k_sum_r;
+  logic [4*K_COLUMNS-1:0] k_carry_r;
+  logic [4*K_COLUMNS-1:0] k_product;
   logic [4*K_DIGITS-1:0] k_floor;
   logic [4*K_DIGITS-1:0] k_digits;
   logic [EXP_W-1:0] k_value;
+  // the product never carries out of its columns
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic k_carry_out;
+  logic k_all_nine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic [5:0] column[K_COLUMNS];
+    logic [3:0] folded[K_COLUMNS];
+    logic [2:0] column_tens[K_COLUMNS];
+    logic [3:0] fold_sum;
+    for (int i = 0; i < K_COLUMNS; i++) column[i] = '0;
+    for (int m = 0; m < ELEM_R_K_X_DIGITS; m++) begin
+      logic [27:0] partial;
+      partial = elem_r_k_multiple(norm_r[4*(DIGITS-ELEM_R_K_X_DIGITS+m)+:4]);
+      for (int d = 0; d < 7; d++) column[m+d] = column[m+d] + 6'(partial[4*d+:4]);
+    end
+    for (int a = 0; a <= HUGE_ADJ; a++) begin
+      if (sign_r && adj_r == exp_t'(a)) column[9-a] = column[9-a] + 6'(ELEM_R_K_BIAS);
+    end
+    for (int i = 0; i < K_COLUMNS; i++) begin
+      column_tens[i] = 3'(column[i] / 6'd10);
+      folded[i] = 4'(column[i] - 6'(column_tens[i]) * 6'd10);
+    end
+    k_sum_nxt   = '0;
+    k_carry_nxt = '0;
+    for (int i = 0; i < K_COLUMNS; i++) begin
+      fold_sum = folded[i] + (i == 0 ? 4'd0 : 4'(column_tens[i-1]));
+      if (fold_sum >= 4'd10) begin
+        k_sum_nxt[4*i+:4] = fold_sum - 4'd10;
+        if (i < K_COLUMNS - 1) k_carry_nxt[4*(i+1)] = 1'b1;
+      end else begin
+        k_sum_nxt[4*i+:4] = fold_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DECODE) begin
+      k_sum_r   <= k_sum_nxt;
+      k_carry_r <= k_carry_nxt;
+    end
+  end
+
+  vdf_bcd_add #(
+      .NUM_DIGITS(K_COLUMNS)
+  ) u_k_add (
+      .i_x       (k_sum_r),
+      .i_y       (k_carry_r),
+      .i_carry   (1'b0),
+      .o_sum     (k_product),
+      .o_carry   (k_carry_out),
+      .o_all_nine(k_all_nine)
+  );
 
   always_comb begin
     k_floor = '0;
-    for (int d = 0; d <= HUGE_ADJ; d++) begin
-      if (adj_r == exp_t'(d)) k_floor = (4 * K_DIGITS)'(i_pass_prod >> (4 * (PROD_TOP - d)));
+    for (int a = 0; a <= HUGE_ADJ; a++) begin
+      if (adj_r == exp_t'(a)) k_floor = (4 * K_DIGITS)'(k_product >> (4 * (K_COLUMNS - 1 - a)));
     end
     k_digits = sign_r ? k_floor : bcd_increment(k_floor);
     k_value  = EXP_W'(bcd_value(k_digits));
@@ -277,6 +336,10 @@ module vdf_elem
   logic [INDEX_W-1:0] index_nxt;
   logic [INDEX_W-1:0] sigma_r;
   logic [INDEX_W-1:0] log_last_r;
+  logic log_start_r;
+  logic c1_one_r;
+  logic [4*K_DIGITS-1:0] log_k_digits_r;
+  logic log_k_negative_r;
   logic log_init;
   logic log_unit;
   logic log_select;
@@ -284,15 +347,19 @@ module vdf_elem
   logic log_resolve;
   logic log_settle;
   logic acc_add;
-  logic passes_pending;
+  logic acc_product_capture;
+  logic acc_product_valid_r;
+  logic [B_BITS-1:0] acc_product_r;
+  logic acc_product_negate_r;
+  logic products_due;
   logic signed [4:0] log_digit;
   logic [19:0] west;
   logic [B_BITS-1:0] log_magnitude;
   logic log_negative;
 
-  assign passes_pending = (return_ptr_r + SLOT_W'(product_taken)) != pass_count_r;
+  assign products_due = return_ptr_r != pass_count_r;
 
-  assign last_index = d128 ? ELEM_R_ITER_D128 : ELEM_R_ITER_D64;
+  assign last_index   = d128 ? ELEM_R_ITER_D128 : ELEM_R_ITER_D64;
 
   always_comb begin
     state_nxt = state_r;
@@ -330,13 +397,7 @@ module vdf_elem
           acc_add   = 1'b1;
           state_nxt = ST_LRESOLVE;
         end else if (func_log || func_log10) begin
-          log_init  = 1'b1;
           index_nxt = INDEX_W'(log_start);
-          if (log_c1_one) begin
-            add_valid = 1'b1;
-            addend =
-                place(prod_t'(norm_r), -SHIFT_W'(log_start + (log_m_above_one ? 11 : 10)), 1'b0);
-          end
           pass_load = 1'b1;
           pass_a_nxt[0] = OPERAND_NORM;
           pass_b_nxt[0] = log_c1;
@@ -358,17 +419,13 @@ module vdf_elem
           end
           pass_count_nxt = SLOT_W'(!log_c1_one) +
               (func_log && log_k != '0 ? (d128 ? SLOT_W'(2) : SLOT_W'(1)) : SLOT_W'(0));
-          state_nxt = log_c1_one ? ST_LSELECT : ST_LWAIT;
+          state_nxt = ST_LWAIT;
         end else if (func_exp) begin
           add_valid = 1'b1;
           addend =
               place(prod_t'(norm_r), -SHIFT_W'(adj_r + exp_t'(ELEM_R_FRAC - DIGITS + 2)), sign_r);
           if (!adj_r[EXP_W-1]) begin
-            pass_load = 1'b1;
-            pass_count_nxt = SLOT_W'(1);
-            pass_a_nxt[0] = CONST_INV_LN10;
-            pass_b_nxt[0] = mul_b_t'(norm_r >> (4 * (DIGITS - MUL_B_DIGITS)));
-            state_nxt = ST_WAIT_K;
+            state_nxt = ST_ESTIMATE_K;
           end else begin
             scale_nxt = '0;
             state_nxt = ST_FIRST;
@@ -393,20 +450,18 @@ module vdf_elem
         end
       end
 
-      ST_WAIT_K: begin
-        if (product_taken) begin
-          scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
-          pass_load = 1'b1;
-          pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
-          pass_b_nxt[0] = mul_b_t'(k_digits);
-          pass_shift_nxt[0] = SHIFT_W'(32 - ELEM_R_FRAC);
-          pass_neg_nxt[0] = !sign_r;
-          pass_a_nxt[1] = CONST_LN10_LO;
-          pass_b_nxt[1] = mul_b_t'(k_digits);
-          pass_shift_nxt[1] = SHIFT_W'(66 - ELEM_R_FRAC);
-          pass_neg_nxt[1] = !sign_r;
-          state_nxt = ST_WAIT_M;
-        end
+      ST_ESTIMATE_K: begin
+        scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
+        pass_load = 1'b1;
+        pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
+        pass_b_nxt[0] = mul_b_t'(k_digits);
+        pass_shift_nxt[0] = SHIFT_W'(32 - ELEM_R_FRAC);
+        pass_neg_nxt[0] = !sign_r;
+        pass_a_nxt[1] = CONST_LN10_LO;
+        pass_b_nxt[1] = mul_b_t'(k_digits);
+        pass_shift_nxt[1] = SHIFT_W'(66 - ELEM_R_FRAC);
+        pass_neg_nxt[1] = !sign_r;
+        state_nxt = ST_WAIT_M;
       end
 
       ST_WAIT_M: begin
@@ -417,8 +472,16 @@ module vdf_elem
         end
       end
 
+      // The first cycle adds the start terms, which come from registers of the decode cycle.
+      // Without a first-factor pass the scaled m - 1 is placed into W in that cycle.
       ST_LWAIT: begin
-        if (product_taken) begin
+        log_init = log_start_r;
+        if (log_start_r && c1_one_r) begin
+          add_valid = 1'b1;
+          addend = place(prod_t'(norm_r),
+                         -SHIFT_W'(int'(sigma_r) + 2 + (log_m_above_one ? 11 : 10)), 1'b0);
+          state_nxt = ST_LSELECT;
+        end else if (product_taken) begin
           add_valid = 1'b1;
           addend = place(i_pass_prod, pass_shift_r[return_ptr_r], 1'b0);
           state_nxt = ST_LSELECT;
@@ -427,21 +490,22 @@ module vdf_elem
 
       ST_LSELECT: begin
         log_select = 1'b1;
-        acc_add = product_taken;
+        acc_add = acc_product_valid_r;
         state_nxt = ST_LAPPLY;
       end
 
+      // A product taken in the last digit step reaches B a cycle later, from the drain state.
       ST_LAPPLY: begin
         log_apply = 1'b1;
-        acc_add   = product_taken;
+        acc_add   = acc_product_valid_r;
         index_nxt = index_r + 1'b1;
-        if (index_r == log_last_r) state_nxt = passes_pending ? ST_LDRAIN : ST_LRESOLVE;
+        if (index_r == log_last_r) state_nxt = products_due ? ST_LDRAIN : ST_LRESOLVE;
         else if (int'(index_r) + 1 <= ELEM_R_SLOW_LAST) state_nxt = ST_LSELECT;
       end
 
       ST_LDRAIN: begin
-        acc_add = product_taken;
-        if (!passes_pending) state_nxt = ST_LRESOLVE;
+        acc_add = acc_product_valid_r;
+        if (!products_due) state_nxt = ST_LRESOLVE;
       end
 
       ST_LRESOLVE: begin
@@ -484,6 +548,7 @@ module vdf_elem
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (iter_clear),
+      .i_d128     (d128),
       .i_add_valid(add_valid),
       .i_addend   (addend),
       .i_first    (iter_first),
@@ -499,16 +564,30 @@ module vdf_elem
 
   // logarithm digit selection and accumulator
   logic [B_BITS-1:0] acc_addend;
-
   logic acc_negate;
+
+  // The product for B is placed and registered before it is added, without the flush, to keep
+  // the late product and flush inputs out of the accumulator. B is cleared at the next accept.
+  assign acc_product_capture = i_pass_valid && in_flight_r[IN_FLIGHT-1] &&
+      (state_r == ST_LSELECT || state_r == ST_LAPPLY || state_r == ST_LDRAIN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acc_product_valid_r <= 1'b0;
+    else acc_product_valid_r <= acc_product_capture;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_product_capture) begin
+      acc_product_r <= place_acc(i_pass_prod, pass_shift_r[return_ptr_r]);
+      acc_product_negate_r <= pass_neg_r[return_ptr_r];
+    end
+  end
 
   // the decode cycle places x itself, for exp near one
   assign acc_addend = state_r == ST_DECODE ? place_acc(
       prod_t'(norm_r), -SHIFT_W'(adj_r + exp_t'(ELEM_R_A_FRAC - DIGITS + 1))
-  ) : place_acc(
-      i_pass_prod, pass_shift_r[return_ptr_r]
-  );
-  assign acc_negate = state_r == ST_DECODE ? sign_r : pass_neg_r[return_ptr_r];
+  ) : acc_product_r;
+  assign acc_negate = state_r == ST_DECODE ? sign_r : acc_product_negate_r;
 
   vdf_elem_log #(
       .INDEX_W(INDEX_W)
@@ -516,6 +595,7 @@ module vdf_elem
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (iter_clear),
+      .i_d128         (d128),
       .i_log10        (func_log10),
       .i_index        (index_r),
       .i_sigma        (sigma_r),
@@ -530,8 +610,8 @@ module vdf_elem
       .i_unit         (log_unit),
       .i_first_index  (log_index),
       .i_k_valid      (func_log10),
-      .i_k_digits     (log_k_digits),
-      .i_k_negative   (log_k[EXP_W-1]),
+      .i_k_digits     (log_k_digits_r),
+      .i_k_negative   (log_k_negative_r),
       .i_resolve      (log_resolve),
       .i_settle       (log_settle),
       .o_magnitude    (log_magnitude),
@@ -549,8 +629,10 @@ module vdf_elem
       borrow_req_r <= 1'b0;
       pass_valid_r <= 1'b0;
       index_r <= '0;
+      log_start_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      log_start_r <= state_r == ST_DECODE && state_nxt == ST_LWAIT && !flush_hit;
       pass_valid_r <= grant_taken;
       in_flight_r <= flush_hit ? '0 : {in_flight_r[IN_FLIGHT-2:0], grant_taken};
       if (flush_hit) begin
@@ -590,8 +672,11 @@ module vdf_elem
       pass_r.b   <= pass_b_r[issue_ptr_r];
     end
     if (state_r == ST_DECODE) begin
-      special_r  <= special;
-      sigma_r    <= INDEX_W'(log_sigma);
+      special_r <= special;
+      sigma_r <= INDEX_W'(log_sigma);
+      c1_one_r <= log_c1_one;
+      log_k_digits_r <= log_k_digits;
+      log_k_negative_r <= log_k[EXP_W-1];
       log_last_r <= INDEX_W'(log_start + (d128 ? ELEM_R_ITER_LOG_D128 : ELEM_R_ITER_LOG_D64) - 1);
     end
   end

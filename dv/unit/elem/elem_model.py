@@ -36,6 +36,14 @@ class Lanes:
         self.k118 = 118 * self.ones
         self.mask = (1 << (8 * digits)) - 1
         self.modulus = 10 ** digits
+        self.k123 = 123 * self.ones
+        self.low7 = 0x7F * self.ones
+
+    def units(self, vector):
+        return int.from_bytes(vector.to_bytes(self.digits, "big").translate(UNITS), "big")
+
+    def tens(self, vector):
+        return int.from_bytes(vector.to_bytes(self.digits, "big").translate(TENS), "big")
 
     def pack(self, value):
         text = str(value % self.modulus).rjust(self.digits, "0").encode()
@@ -60,6 +68,16 @@ class Lanes:
             h |= 1
         return s, h
 
+    # one carry-save step on an operand that is already complemented, with the carry slot given
+    def add_raw(self, s, h, x, carry_in):
+        t = s + h + x
+        carry = ((t + self.k118) >> 7) & self.ones
+        s = t - carry * 10
+        h = (carry << 8) & self.mask
+        if carry_in:
+            h |= 1
+        return s, h
+
     def shift_left(self, s, h):
         return (s << 8) & self.mask, (h << 8) & self.mask
 
@@ -70,8 +88,11 @@ class Lanes:
 
 
 W = Lanes(pkg.W_DIGITS)
+L = Lanes(pkg.E_DIGITS - 1)
 E_MOD = 10 ** pkg.E_DIGITS
 B_MOD = 10 ** pkg.B_DIGITS
+# shift from which a series term lies wholly below the last digit of B
+CUBE_LIMIT = pkg.T_DIGITS + pkg.A_FRAC - pkg.T_FRAC
 
 
 def signed(value, modulus):
@@ -90,9 +111,9 @@ def place(source, shift, negate):
     return nines(value, pkg.W_DIGITS) if negate else value
 
 
-# alignment of a signed table term into the accumulator frame, floor of term * 10^(1 - shift)
+# alignment of a signed table term into the accumulator frame, floor of term * 10^-shift
 def align(term, shift):
-    value = signed(term, 10 ** pkg.T_DIGITS) * 10
+    value = signed(term, 10 ** pkg.T_DIGITS) * 10 ** (pkg.A_FRAC - pkg.T_FRAC)
     return (value // 10 ** shift) % B_MOD
 
 
@@ -108,39 +129,75 @@ def antilog_iterate(ws, wh, scale, precision, trace):
     assert index in pkg.FIRST, index
     ws, wh = W.shift_left(ws, wh)
     ws, wh = W.add(ws, wh, W.pack(term), True)
-    e_value = e2 * 10 ** (pkg.FRAC - 3)
+    top, low = divmod(e2 * 10 ** (pkg.FRAC - 3), L.modulus)
+    es, eh = L.pack(low), 0
 
     last = pkg.ITER_D128 if precision == 34 else pkg.ITER_D64
     for j in range(2, last + 1):
-        field = W.leading(ws, wh, 4) % 10000
-        integer = field // 100
+        field = W.leading(ws, wh, 3) % 1000
+        integer = field // 10
         if integer >= 50:
             integer -= 100
-        digit = integer + (1 if (field // 10) % 10 >= 5 else 0)
-        assert -9 <= digit <= 9
+        digit = integer + (1 if field % 10 >= 5 else 0)
+        assert abs(digit) <= (1 if j == 2 else pkg.DIGIT_MAX), (j, digit)
         if j > 3:
             trace.max_w = max(trace.max_w, abs(signed(W.value(ws, wh), W.modulus)) / 10 ** pkg.FRAC)
         ws, wh = W.shift_left(ws, wh)
-        ws, wh = W.add(ws, wh, W.pack(pkg.TERM[(j, digit)]), True)
-        e_value = e_step(e_value, digit, j)
+        ws, wh = W.add(ws, wh, W.pack(step_term(j, digit)), False)
+        es, eh, top = e_step(es, eh, top, digit, j)
 
     remainder = signed(W.value(ws, wh), W.modulus)
-    e_value = (e_value + remainder // 10 ** (last + 1)) % E_MOD
+    e_value = (top * L.modulus + L.unpack(es) + L.unpack(eh) + remainder // 10 ** (last + 1)) % E_MOD
     return e_value, scale
 
 
-# E + e E 10^-j with e split into a multiple of five and a digit in -2..2, each multiple truncated
-def e_step(e_value, digit, j):
+# 10 e at the tens digit as -e modulo 10 and the row fraction c, the row shifted a digit per step
+# beyond the series start
+def step_term(j, digit):
+    if digit == 0:
+        return 0
+    row = pkg.ROW[(min(j, pkg.SERIES_FIRST), digit)] // 10 ** max(0, j - pkg.SERIES_FIRST)
+    return (-digit % 10) * 10 ** (pkg.FRAC + 1) + row
+
+
+# Carry-save E step: S + H + e (S + H) 10^-j with e split into 0 or 5 and a digit in -2..2. The
+# lower 44 digits hold sum digits and carry bits, and the integer digit T is an exact signed
+# number. The multiples of S come from S shifted with one guard digit, that of H digit by digit,
+# and e T is placed as a two-digit term at 10^(44-j).
+def e_step(es, eh, top, digit, j):
     magnitude = abs(digit)
-    big = 10 if magnitude >= 8 else 5 if magnitude >= 3 else 0
-    small = magnitude - big
-    total = e_value
-    for part in (big, small):
-        term = abs(part) * e_value // 10 ** j
-        if (part < 0) != (digit < 0):
-            term = -term
-        total += term
-    return total % E_MOD
+    negative = digit < 0
+    big = magnitude >= 3
+    small = {1: 1, 2: 2, 3: 2, 4: 1}.get(magnitude, 0)
+    guard = (es << 8) >> (8 * j)
+    upper = guard >> 8
+    terms = []
+    if big:
+        half = (guard >> 1) & L.low7
+        five = (half & L.mask) + 5 * (upper & L.ones)
+        terms.append((five, negative))
+    if small == 1:
+        terms.append((upper, negative ^ big))
+    elif small == 2:
+        twice = L.units(2 * upper)
+        at_least_five = ((guard & L.mask) + L.k123) >> 7 & L.ones
+        terms.append((twice + at_least_five, negative ^ big))
+    if magnitude:
+        terms.append(((eh >> (8 * j)) * magnitude, negative))
+    product = magnitude * abs(top)
+    if product:
+        placed = ((product // 10) << (8 * (L.digits + 1 - j))) + ((product % 10) << (8 * (L.digits - j)))
+        terms.append((placed, negative != (top < 0)))
+    total = es + eh
+    for vector, negate in terms:
+        total += L.nines - vector + 1 if negate else vector
+        top -= 1 if negate else 0
+    high = L.tens(total)
+    folded = L.units(total) + ((high << 8) & L.mask)
+    carry = L.tens(folded)
+    top += (high >> (8 * (L.digits - 1))) + (carry >> (8 * (L.digits - 1)))
+    assert -1 <= top <= 2, top
+    return L.units(folded), (carry << 8) & L.mask, top
 
 
 def antilog(kind, sign, norm, adj, precision, trace):
@@ -148,8 +205,10 @@ def antilog(kind, sign, norm, adj, precision, trace):
     if kind == "exp":
         ws, wh = W.add(ws, wh, W.pack(place(norm, -(adj + pkg.FRAC - DIGITS + 2), sign)), False)
         if adj >= 0:
-            product = pkg.INV_LN10_HI * (norm // 10 ** 17)
-            k_floor = (product // 10 ** (50 - adj)) % 10 ** 5
+            product = pkg.K_RECIPROCAL * (norm // 10 ** (DIGITS - pkg.K_X_DIGITS))
+            if sign:
+                product += pkg.K_BIAS * 10 ** (9 - adj)
+            k_floor = (product // 10 ** (2 * pkg.K_X_DIGITS - 1 - adj)) % 10 ** 5
             k = k_floor if sign else (k_floor + 1) % 10 ** 5
             scale = -k if sign else k
             products = [(pkg.LN10_HI * k, 32 - pkg.FRAC)]
@@ -207,7 +266,7 @@ def logarithm(kind, norm, adj, precision, trace):
     sigma = zeros - 2 if near and zeros > 2 else 0
     start = sigma + 2
 
-    acc = -signed(pkg.LOG_FIRST[(is_log10, index)], 10 ** pkg.T_DIGITS) * 10
+    acc = -signed(align(pkg.LOG_FIRST[(is_log10, index)], 0), B_MOD)
     if is_log10:
         acc += k * 10 ** pkg.A_FRAC
     elif k:
@@ -228,7 +287,8 @@ def logarithm(kind, norm, adj, precision, trace):
     for j in range(start, last + 1):
         raw = W.leading(ws, wh, 5)
         west = signed(raw % 100000, 100000)
-        wrap = raw >= 50000
+        wrap = W.leading(ws, wh, 1) >= 5
+        assert wrap == (raw >= 50000)
         if j == start or j <= pkg.SLOW_LAST:
             rounded = 10 * west + 5
             thresholds = pkg.THR_LOG2 if j == 2 else [(2 * h - 17) * 5000 for h in range(18)]
@@ -240,11 +300,14 @@ def logarithm(kind, norm, adj, precision, trace):
             trace.max_w = max(trace.max_w, abs(exact) / 10 ** pkg.FRAC)
 
         shift = j - sigma
-        if j <= pkg.J_TABLE:
+        if j <= (pkg.J_TABLE if precision == 34 else pkg.J_TABLE_D64):
             acc -= signed(align(pkg.TBL[(is_log10, j, digit)], shift), B_MOD)
         else:
             acc -= signed(align(pkg.LIN[(is_log10, digit)], shift), B_MOD)
             acc += signed(align(pkg.QUAD[(is_log10, digit)], shift + j), B_MOD)
+            assert abs(digit) <= 5, (j, digit)
+            if shift + 2 * j < CUBE_LIMIT:
+                acc -= signed(align(pkg.CUBE[(is_log10, digit)], shift + 2 * j), B_MOD)
 
         ws, wh = log_step(ws, wh, digit, j, wrap)
 
@@ -260,27 +323,42 @@ def logarithm(kind, norm, adj, precision, trace):
     return negative, magnitude, -(pkg.A_FRAC + sigma)
 
 
-# W = 10 (W + e) + e W 10^(1-j): the digit term, the three multiple vectors of the unsigned sum
-# and carries, and the wrap correction, as five carry-save steps
+# units and tens of |e| times a digit value of 0 to 10, as nine's complements for a negative e
+def product_tables(digit):
+    magnitude = abs(digit)
+    units, tens = bytearray(256), bytearray(256)
+    for value in range(11):
+        product = magnitude * value
+        units[value], tens[value] = product % 10, product // 10
+        if digit < 0:
+            units[value], tens[value] = 9 - units[value], 9 - tens[value]
+    return bytes(units), bytes(tens)
+
+
+PRODUCT_TABLES = {digit: product_tables(digit) for digit in range(-9, 10)}
+
+
+# W = 10 (W + e) + e W 10^(1-j): the wrap correction, then the units and the tens of the multiple
+# of the shifted sum digits plus carry bits, with the digit term 10 e in the top units digit
 def log_step(ws, wh, digit, j, wrap):
     magnitude = abs(digit)
     negative = digit < 0
-    shift = j - 1
-    product = (ws * magnitude).to_bytes(W.digits, "big")
-    units = int.from_bytes(product.translate(UNITS), "big") >> (8 * shift)
-    tens = (int.from_bytes(product.translate(TENS), "big") << 8) >> (8 * shift)
-    tens &= W.mask
-    carries = (wh * magnitude) >> (8 * shift)
-    digit_term = ((10 - magnitude) if negative and magnitude else magnitude) << (8 * (W.digits - 1))
+    width = W.digits + 1
+    shifted = ((ws + wh) << 8) >> (8 * (j - 1))
+    digits = shifted.to_bytes(width, "big")
+    unit_table, ten_table = PRODUCT_TABLES[digit]
+    units = int.from_bytes(digits.translate(unit_table), "big") >> 8
+    tens = int.from_bytes(digits.translate(ten_table), "big") & W.mask
+    top = 8 * (W.digits - 1)
+    units &= ~(0xFF << top)
+    units |= ((9 - magnitude) if negative else magnitude) << top
     position = W.digits + 1 - j
     wrap_term = magnitude << (8 * position) if wrap and 0 <= position < W.digits else 0
 
     ws, wh = W.shift_left(ws, wh)
-    ws, wh = W.add(ws, wh, digit_term, False)
-    ws, wh = W.add(ws, wh, units, negative)
-    ws, wh = W.add(ws, wh, tens, negative)
-    ws, wh = W.add(ws, wh, carries, negative)
     ws, wh = W.add(ws, wh, wrap_term, not negative)
+    ws, wh = W.add_raw(ws, wh, units, negative)
+    ws, wh = W.add_raw(ws, wh, tens, negative)
     return ws, wh
 
 

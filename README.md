@@ -81,9 +81,9 @@ The run fails when a result is not faithful, when an exact or special result dif
 | square root, cycles in vdf_div | at most 24, 44 | 21, 39 | `make test` (top_div_latency) |
 | remainder with at most p quotient digits, cycles in vdf_div | at most 24, 44 | 22, 40 | `make test` (top_div_latency) |
 | remainder at the largest exponent difference | 24, 44 (missed, see the known issues) | 789, 12,327 | `make test` (top_div_latency) |
-| exp, cycles in vdf_elem (worst) | at most 48, 100 | 47, 67 | `make test` (top_elem_latency) |
-| elementary functions, dispatch to report (worst) | at most 54, 107 (interface manual) | 53, 74 | `make test` (top_elem_latency) |
-| 10^x, cycles in vdf_elem | at most 48, 100 | 38, 58 | `make test` (top_elem_latency) |
+| exp, cycles in vdf_elem (worst) | at most 48, 100 | 38, 57 | `make test` (top_elem_latency) |
+| elementary functions, dispatch to report (worst) | at most 54, 107 (interface manual) | 49, 68 | `make test` (top_elem_latency) |
+| 10^x, cycles in vdf_elem | at most 48, 100 | 38, 57 | `make test` (top_elem_latency) |
 | ln and log10, cycles in vdf_elem | at most 48, 100 | 43, 61 | `make test` (top_elem_latency) |
 | conversions, cycles in vdf_cvt | 3 | 3 | `make test` (top_cvt_latency) |
 | conversions, dispatch to report | 9, 10 (interface manual) | 9, 10, and 10 for every to-integer conversion | `make test` (top_cvt_latency) |
@@ -92,7 +92,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | F F F F A pattern and random add and FMA mix, real pipes | 1 per cycle | 1.000 and 1.000 | `make test` (top_mul_throughput) |
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles), 0.887 (data at 15 cycles) | `make test` (ctrl_tput_fma, ctrl_tput_fma_load15) |
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
-| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
+| elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, 49,333 correctly rounded (99.992%) and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
 | RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
@@ -131,16 +131,17 @@ Every one of the 567 failing endpoints of the whole block is in vdf_elem, listed
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
-- vdf_elem misses the 2,604 ps clock by 1,051 ps in `make synth`, after two synthesis attempts, with these failing paths. The start of ln and log10 runs from the normalized coefficient through the normalization decode, the placement shift of the coefficient and the accumulator add in one cycle (-1,051 ps into the accumulator sum, -994 ps into its carries). The E update runs from the step index through the shifted multiples of E and the 45-digit carry chain (-285 ps). The digit recurrence misses in both of its cycles, from the selected digit to W (-173 ps) and from W to the next digit (-101 ps). Each needs an RTL change (a register after the normalization decode, an E kept in the architecture's redundant form, and a shorter digit selection) that has not been made. A redundant E needs a resolve cycle that would put decimal64 exp at exactly 48 cycles.
+- vdf_elem misses the 2,604 ps clock by 1,051 ps in `make synth`, after two synthesis attempts, with these failing paths. The start of ln and log10 runs from the normalized coefficient through the normalization decode, the placement shift of the coefficient and the accumulator add in one cycle (-1,051 ps into the accumulator sum, -994 ps into its carries). The logarithm digit recurrence misses from the selected digit to W (-173 ps). Each needs an RTL change (a register after the normalization decode and a shorter logarithm step) that has not been made. Since then E is kept in carry-save form and the antilogarithm digit selects registered rows. `make synth-vdf_elem_iter` then measures the E step at +610 ps and the antilogarithm W step at -18 ps between registers (the logarithm W step at -45 ps between registers and -783 ps from its digit input under the port budget). The antilogarithm W step still misses on a 55-cell path from the hundredths digit of W that has not been traced to its source.
 - vdf_unpack alone has -324 ps under the shared port budget, on the path from the BID source select through the first stage of the shared converter. In vdf_top the select comes from a register of vdf_issue and the path has +276 ps, but a unit-by-unit layout with the one SDC would need a tighter budget on that input or a register in front of the converter.
 - The whole block has 629,877 cells and 73,483 um^2 before placement, of which vdf_elem, vdf_mul and vdf_div are 60%.
 - Four rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34 and M38 move a generate-loop bound out of range, which slang rejects.
-- Decimal64 exp takes 47 of its 48 cycles, so one refused borrow request during its range reduction would exceed the figure.
+- The elementary figures above are taken with immediate grants. Under sustained multiplier and round traffic a borrowed pass waits up to 4 cycles and the result up to 13 cycles for a round slot, so the booking rules allow 55 cycles in vdf_elem for decimal64 exp, 59 for 10^x and 64 for ln and log10, above the 48 of the requirements (77, 81 and 85 in decimal128). These bounds come from the microarchitecture manual, not from a test. Most of the excess is the wait for the round slot, which needs vdf_issue to book the slot of a late result ahead of its request.
+- Four decimal128 ln results of `make accuracy`, all within 10^-32 of 1 and next to a rounding midpoint, are faithful but not correctly rounded. Beyond the logarithm table the cubic series term is floored into B even when it lies wholly below its last digit, which adds one unit of B in the same direction at every step with a negative digit. Leaving the term out past that point corrects all four in the bit-accurate model but has not been run on the RTL.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves.
 - Coverage is Verilator's line coverage. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, and never counts an arm that ends in `return`, so four functions in vdf_unpack, vdf_round and vdf_elem are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Combinational blocks also run before reset on random register values, so an arm can count without being reached in operation.
-- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, is never entered by any test. Its arm counts as covered only from the cycles before reset.
+- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `make pnr` is not built.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs the shorter Icarus test above on the whole netlist instead. It passed on a build with vdf_top, vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_retire and vdf_lsq as netlists of an earlier synthesis and the other units from RTL (`make gate` with `GATE_FLAGS="--only top --rtl ..."`).
