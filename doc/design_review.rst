@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second reading of the plan added three cases. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
+The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second reading of the plan added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and the last nine rows come from that review. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +45,7 @@ The architecture was reviewed before design work against the requirements alone,
      - ``top_elem_near1`` (ln and log10 of 1 + 10^-k and 1 - 10^-k for every k up to the precision) and ``make accuracy``
    * - A decimal128 elementary iteration of about 40 digits does not fit one cycle, giving about 107 cycles for exp.
      - medium
-     - W and E are kept in redundant forms, and the antilogarithm digit only selects one of ten rows loaded a step ahead. ``make synth-vdf_elem_iter`` measures the E step at +610 ps, the antilogarithm W step at -18 ps and the logarithm W step at -45 ps between registers, so the iteration does not yet fit the cycle (see the known issues).
+     - W and E are kept in redundant forms, and the antilogarithm digit only selects one of ten rows loaded a step ahead. ``make synth-vdf_elem_iter`` on vdf_elem_iter alone meets the cycle on every path (W to W +1,125 ps, rows to W +1,761 ps, worst +367 ps). The whole unit is timed by ``make synth``.
      - ``top_elem_latency`` (worst decimal128 cycles in vdf_elem against 100) and ``make synth`` (slack of u_elem)
    * - Remainder with distant exponents needs about 12,300 quotient digits against the 44-cycle figure.
      - decision
@@ -63,3 +63,35 @@ The architecture was reviewed before design work against the requirements alone,
      - high
      - The interface manual requires the core to offer the younger lane only when the older lane is ready, and a top-level assertion checks it.
      - ``ctrl_review_lsq_full`` and ``top_lsqorder`` (full-LSQ dispatch order)
+   * - Decimal64 exp, ln and 10^x issued among a decimal64 FMA stream wait for their borrowed passes behind the booked array cycles, and their result waits behind the round slots booked after ``o_req``, so exp(5.0) can take 50 cycles in vdf_elem and ln(2.5) 55, against 48.
+     - high
+     - Not fixed. The fix books the first borrowed pass at issue and has vdf_elem announce its ready cycle ahead of ``o_req``, so that issue books the exact round slot, which changes the late-result booking of vdf_issue. The miss is listed in the known issues with the bound of the booking rules.
+     - ``top_elem_contention`` (every function and format inside a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, worst cycles in vdf_elem against 48 and 100)
+   * - The carry-save E step sums six digit vectors per position (up to 50), and one transfer of the tens would leave a position value up to 14, outside one BCD digit and one carry bit.
+     - medium
+     - The RTL folds the tens of each column into the next position and then splits that sum (0 to 14) again into a digit and a carry bit, so the stored form holds. The manual states both folds.
+     - ``unit_elem``, ``top_elem_random`` and ``make accuracy``
+   * - A borrow request granted in the cycle of a flush that covers the elementary operation would send a stale pass whose product a younger operation takes as its own.
+     - medium
+     - A grant in a flush cycle is not taken, so no pass leaves and the marker line is cleared. The array slot that vdf_issue booked for it stays unused. The manual states this.
+     - ``top_elem_flush_sweep`` (a flush in every cycle of an elementary operation, then more operations) and ``unit_elem``
+   * - With the staging mask removed, an operation for a pipe left out of a build would issue to a pipe that never completes it.
+     - medium
+     - Every build contains every pipe. ``rtl/vdf_top.f`` is the one shipped file list and vdf_top instantiates all five pipes.
+     - ``make lint`` and ``make elab`` on ``rtl/vdf_top.f``, ``top_illegal``
+   * - The antilogarithm error budget still gives 1e-6 for table rounding and truncation of the E multiples, while decimal128 now loses up to 3 units of 10^-44 per step.
+     - low
+     - The manual gives 2e-6. The total stays well inside the faithful bound.
+     - ``make accuracy``
+   * - The coefficient of vdf_unpack is the OR of a lane register and a converter register, and a stale converter value after reset would corrupt the first decimal64 operation.
+     - low
+     - The converter register loads zero for every lane that decodes its own coefficient in each cycle the lanes load, so no stale value reaches the OR. An assertion checks that the two never overlap.
+     - ``unit_unpack``, ``top_reset1`` (an access in the first cycle after a one-cycle reset)
+   * - The manual states that the new W, E and logarithm steps fit the cycle without giving a synthesis figure for them.
+     - medium
+     - The figures of ``make synth-vdf_elem_iter`` are given above, and ``make synth`` gives the slack of the whole unit in the README.
+     - ``make synth``
+   * - The first logarithm selection rounds -W/(1 + W/100), which gives -10 for W[2] in [10.497, 10.5], outside the digit set.
+     - low
+     - The generated c1 table keeps W[2] below 10.0 (c1 = 1 for m in [1.0, 1.1)), where the selection gives at most 9. The manual states the bound.
+     - ``unit_elem`` and ``make accuracy``

@@ -637,7 +637,7 @@ W starts as W[1] = 10m. The three leading digits of W[1] select the first factor
 
 The digit term enters the tens digit as -e_j modulo 10, and c_j, a fraction below 0.13, comes from ten row registers, one for each digit from -5 to 5 except 0. The index of the next step is known a cycle ahead, so its rows are loaded while the current step runs and the digit only selects one of them. Rows up to j = 14 are read from a table indexed by j, where row 14 holds the series term e^2 10^-13 / 2, and every later row is the previous one shifted right by one digit. The step is one carry-save addition, so W needs no carry chain.
 
-E follows one cycle behind with E[j+1] = E[j] + e_j E[j] 10^-j. E is held in carry-save form, because a 45-digit carry chain after the shift by j and the multiples did not fit the cycle (-285 ps in ``make synth``), although the adder was already a prefix network. The 44 fraction digits hold a sum digit and a carry bit each. The integer digit T is held as an exact signed number, because it reads -1 while a carry is still pending in the fraction, and a digit kept modulo 10 would then read 9 and spoil the multiple. The step adds to the sum digits and carry bits four vectors shifted right by j: 0 or 5 times the sum digits, a multiple in {-2 to 2} of them, e_j times the carry bits, and the two digits of e_j T placed at 10^(44-j). The multiples of the sum digits keep one digit below the cut, so each is the exact multiple truncated. A negated vector is added as its nine's complement with a unit at the last digit and lowers T by one. The six vectors are summed digit by digit (at most 50), and the tens of each digit are added to the next, which leaves a sum digit and a carry bit again. The digit is decoded into these selections as it is chosen, so the E step starts from registers.
+E follows one cycle behind with E[j+1] = E[j] + e_j E[j] 10^-j. E is held in carry-save form, because a 45-digit carry chain after the shift by j and the multiples did not fit the cycle (-285 ps in ``make synth``), although the adder was already a prefix network. The 44 fraction digits hold a sum digit and a carry bit each. The integer digit T is held as an exact signed number, because it reads -1 while a carry is still pending in the fraction, and a digit kept modulo 10 would then read 9 and spoil the multiple. The step adds to the sum digits and carry bits four vectors shifted right by j: 0 or 5 times the sum digits, a multiple in {-2 to 2} of them, e_j times the carry bits, and the two digits of e_j T placed at 10^(44-j). The multiples of the sum digits keep one digit below the cut, so each is the exact multiple truncated. A negated vector is added as its nine's complement with a unit at the last digit and lowers T by one. The six vectors are summed digit by digit (at most 50), and the tens of each column are added to the units of the next. That position sum (at most 14) is split once more into a sum digit and a carry bit into the position above, so the stored form holds. The digit is decoded into these selections as it is chosen, so the E step starts from registers.
 
 After the last digit W is resolved. The correction cycle adds W[J+1] 10^-(J+1), the sum digits and the carry bits of E in one 3:2 step and one 45-digit carry chain, which leaves E in plain BCD and removes the residual for results near one. The result is E 10^k.
 
@@ -648,7 +648,7 @@ Exp of an argument of decimal128 with ``|x|`` below 10^-20 is taken as the sum 1
 Logarithm
 ~~~~~~~~~
 
-The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it. The decode cycle only registers k and loads the pass list. B takes -ln c1 and k in the next cycle, which is the first cycle of the wait for the first-factor product, and when c1 is one m - 1 is placed into W in the same cycle.
+The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. The generated c1 table keeps W[2] below 10.0, where the first selection gives at most 9. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it. The decode cycle only registers k and loads the pass list. B takes -ln c1 and k in the next cycle, which is the first cycle of the wait for the first-factor product, and when c1 is one m - 1 is placed into W in the same cycle.
 
 Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in three carry-save steps. W is shifted right by j-1 digits straight from its register, so the shift does not wait for the digit. Each shifted sum digit plus its carry bit (0 to 10) and e_j index a product table, which gives the units and the tens digit of the multiple, already as nine's complements for a negative digit. The first step adds the correction -e_j 10^(3-j) when the sum of W has wrapped past 50, which is read from the tens position of W alone, the second adds the units vector with 10 e_j in its top digit, and the third adds the tens vector. B takes 10^j ln(1 + e_j 10^-j), shifted right by j - sigma, from a table up to j = 14 (j = 8 in decimal64), and from the three series terms e, -e^2 10^-j / 2 and e^3 10^-2j / 3 (divided by ln10 for log10) beyond. B adds at most four terms in a cycle, each in one carry-save step: a product, the table or linear term, the quadratic term and the cubic term.
 
@@ -688,7 +688,7 @@ Borrowed passes
      - ``|k|``
      - 1 (decimal128 2), none when k = 0
 
-The pass list holds up to three passes. ``o_borrow_req`` is raised from a register while a pass waits, a refused request stays up, and a grant in cycle s sends the pass on ``o_pass`` in s+1. A nine-bit line shifts a marker from each grant, and a product on ``i_pass_valid`` is taken only when the marker of a pass of the current operation reaches its end. Products return in issue order and are placed into W or B by the shift recorded with the pass.
+The pass list holds up to three passes. ``o_borrow_req`` is raised from a register while a pass waits, a refused request stays up, and a grant in cycle s sends the pass on ``o_pass`` in s+1. A nine-bit line shifts a marker from each grant, and a product on ``i_pass_valid`` is taken only when the marker of a pass of the current operation reaches its end. Products return in issue order and are placed into W or B by the shift recorded with the pass. A grant in a cycle whose flush covers the operation is not taken, so no pass leaves, and the array slot that vdf_issue booked for it stays unused.
 
 A logarithm adds the k ln10 products to B while it iterates. A product is placed and registered in the cycle it is taken, and B adds it in the next cycle. The register is loaded without the flush condition, so neither the flush tag nor the product input reaches the accumulator in the same cycle. A flushed product does no harm, because B is cleared at the next accept. When a product is taken in or after the last digit step, or is still in flight then, the sequencer waits in the drain state (ST_LDRAIN) until it has been added, and then resolves B. At the top level this state is not reached. vdf_issue grants a waiting borrow request within four cycles, because it stops issuing multiplies while the request waits, and the multiplier bookings already made move past the entry and exit slots of a borrowed pass within that time. The last product then returns by c+20 (pass list loaded in c+1, two passes each waiting at most four cycles, nine cycles in flight) and reaches B in c+21, while the last digit step of a logarithm with c1 = 1 comes in c+29 (c+47), and later still after a first-factor pass. The unit testbench reaches the state by withholding grants.
 
@@ -1012,7 +1012,7 @@ The bounds are in units of digit p+2 of the result. Every path must stay below b
      - below 5e-5
    * - exp, 10^x
      - reduction of m, table rounding, truncation of the E multiples
-     - below 1e-6
+     - below 2e-6
    * - ln, log10 with k != 0 or c1 != 1
      - remainder W 10^-(j_end+1), dropped, over a result of at least 0.022
      - below 1e-5
