@@ -31,12 +31,6 @@ module vdf_elem_iter
   localparam int FIRST_DIGITS = 3;
   localparam int ROWS = 2 * ELEM_R_DIGIT_MAX;
 
-  function automatic elem_r_e_t nines_e(elem_r_e_t value);
-    elem_r_e_t result;
-    for (int i = 0; i < ED; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
-    return result;
-  endfunction
-
   // one carry-save step, a subtraction as the nine's complement with the free carry slot set
   function automatic logic [WD+WD*4-1:0] cs_add(elem_r_w_t sum, logic [WD-1:0] carry,
                                                 elem_r_w_t value, logic subtract);
