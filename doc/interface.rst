@@ -555,7 +555,7 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - 1 after its data
      - 1 after its data
 
-Conversions take the figure of their result format, and conversions to an integer take the decimal128 figure whatever their format. A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide or elementary result waits for a free one. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
+Conversions take the figure of their result format, and conversions to an integer take the decimal128 figure whatever their format. A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide or elementary result waits for a free one. The borrowed multiplier passes of an elementary operation wait for array cycles that earlier multiplies booked, and its result waits for a round slot, so with multiplies and adds in flight and no divide, a decimal64 elementary operation can take up to 64 cycles in vdf_elem and a decimal128 one up to 85. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
 Throughput
 ----------
