@@ -97,6 +97,20 @@ module tb_elem;
     if (failed <= 30) $display("tb_elem: FAIL cycle %0d: %s", cycle, message);
   endtask
 
+  // the result register is loaded only by a grant, so it holds between results
+  rnd_t held_rnd;
+  logic held_valid;
+  logic reset_seen = 1'b0;
+  logic granted;
+
+  always @(posedge clk) begin
+    if (rst_n && held_valid && !granted && out_rnd !== held_rnd) fail("o_rnd changed without a grant");
+    held_rnd   <= out_rnd;
+    held_valid <= rst_n && reset_seen;
+    reset_seen <= reset_seen || !rst_n;
+    granted    <= req && grant;
+  end
+
   function automatic int func_index(string op);
     case (op)
       "exp": return 0;
