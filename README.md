@@ -96,37 +96,53 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
-| RTL line and branch coverage over every test, after 13 listed exclusions (72 lines and 26 branch arms) | 90%, 90% | 99.96% (2,723 of 2,724), 99.8% (1,218 of 1,220) | `make coverage` |
+| RTL line and branch coverage over every test, counted from the first release of reset, after 40 listed exclusions (225 lines and 52 branch arms) | 90%, 90% | 100% (2,724 of 2,724), 100% (1,283 of 1,283) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
 | issue bound in vdf_issue | proved | the head issues within 122 cycles and every accepted operation within 983, when sources are ready within 2 cycles and the divider and elementary unit request within 103 (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 10,687 issues in vdf_issue, no assertion failed | `make formal-sim` |
-| whole-block netlist from X through one reset cycle, then 18 operations on both lanes | every control output known, every result as the reference model | 4,445 output checks and 87 result checks passed, 0 failed, in 708 cycles; the same run without reset is caught | `make gate` |
-| mutants (deliberate test bugs), 52 rows over every unit, half in control logic | every mutant caught or proved equivalent, at most two waived | 50 caught by their tests, 1 proved equivalent with eqy, 1 waived | `make mutants` |
+| whole-block netlist from X through one reset cycle, then 18 operations on both lanes | every control output known, every result as the reference model | 4,445 output checks and 87 result checks passed, 0 failed, in 708 cycles; the same run without reset is caught | `make gate` (netlists of commit 79a4118) |
+| mutants (deliberate test bugs), 57 rows over every unit, each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 53 caught by their tests, 3 proved equivalent with eqy (M19, M66, M68), 1 waived (M56); M66 was proved after the `.ci/run` below, in which it survived its test | `make mutants` |
 
 ### Synthesis
 
-`make synth` ran the flow's Yosys synthesis (ABC speed script) on each design and timed the netlists with OpenSTA on the slow RVT libraries, before placement, with an ideal clock and no wire load. Every port has input and output delays of 30% of the 2,604 ps period (5% as minimum), so the slack of a unit alone is pessimistic for inputs that come from registers of a neighbouring unit. "In vdf_top" is the slack of the unit's endpoints in the joined netlists of the whole block, which is the figure that counts. The fast corner is not timed. `syn/config.mk` raises the flow's memory limit because Yosys infers the constant tables of vdf_elem as read-only memories, which it maps to logic.
+`make synth` runs the flow's Yosys synthesis with `-noabc`, which leaves out the generic ABC pass inside Yosys's `synth` command. The cells are mapped by the flow's own ABC pass with its speed script, the 2,604 ps period and the slow (WC) libraries. The netlists are timed with OpenSTA on the RVT libraries at the slow (WC) and fast (BC) corners, before placement, with an ideal clock and no wire load. Every port has input and output delays of 30% of the period (5% as minimum), so the slack of a unit alone is pessimistic for inputs that come from registers of a neighbouring unit. "In vdf_top" is the slack of the unit's endpoints in the joined netlists of the whole block, which is the figure that counts. `syn/config.mk` raises the flow's memory limit because Yosys infers the constant tables of vdf_elem as read-only memories, which it maps to logic.
 
-| Design | Cells | Area (um^2) | Setup slack alone (ps) | Hold slack alone (ps) | Setup slack in vdf_top (ps) |
-|---|---|---|---|---|---|
-| vdf_issue | 11,333 | 1,478 | 460 | 75 | 635 |
-| vdf_unpack | 71,667 | 8,484 | -324 | 102 | 276 |
-| vdf_add | 15,292 | 2,082 | 1,250 | 74 | 1,282 |
-| vdf_hold | 4,381 | 695 | 808 | 103 | 1,507 |
-| vdf_mul | 125,733 | 15,911 | 305 | 74 | 565 |
-| vdf_div | 104,889 | 11,598 | 120 | 95 | 120 |
-| vdf_elem | 156,629 | 16,771 | -1,051 | 95 | -1,051 |
-| vdf_cvt | 2,682 | 413 | 1,393 | 97 | 1,531 |
-| vdf_round | 20,190 | 2,413 | 245 | 101 | 298 |
-| vdf_retire | 83,666 | 9,648 | 116 | 102 | 410 |
-| vdf_lsq | 32,579 | 3,875 | 112 | 108 | 882 |
-| vdf_top glue | 836 | 115 | | | 1,463 |
-| whole block | 629,877 | 73,483 | | | -1,051 setup, 74 hold |
+| Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
+|---|---|---|---|---|---|---|
+| vdf_issue | 11,158 | 1,468 | 387 | 37 | 528 | 37 |
+| vdf_unpack | 53,250 | 6,908 | 170 | 47 | 859 | 47 |
+| vdf_add | 15,292 | 2,082 | 1,250 | 37 | 1,282 | 37 |
+| vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
+| vdf_mul | 125,733 | 15,911 | 305 | 37 | 565 | 37 |
+| vdf_div | 33,746 | 3,791 | 89 | 47 | 89 | 47 |
+| vdf_elem | 145,726 | 16,129 | 160 | 47 | 160 | 47 |
+| vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
+| vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
+| vdf_retire | 83,666 | 9,648 | 116 | 50 | 295 | 50 |
+| vdf_lsq | 32,579 | 3,875 | 112 | 52 | 882 | 52 |
+| vdf_top glue | 836 | 115 | | | 1,464 | 173 |
+| whole block | 529,239 | 63,448 | | | 89 | 37 |
 
-Every one of the 567 failing endpoints of the whole block is in vdf_elem, listed in the known issues. `make synth` ran end to end in 47 minutes on this 8-core machine, most of it the synthesis of vdf_elem. The vdf_lsq row and the whole-block timing come from a rerun of its vdf_lsq and timing steps after the entry reset of vdf_lsq.
+| Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
+|---|---|---|---|---|
+| WC | 89 | 0 | 74 | 0 |
+| BC | 1,086 | 0 | 37 | 0 |
+
+These figures come from `make synth` on commit 653bb31. The only later RTL change drops a function of vdf_elem_iter that nothing called. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is the logarithm accumulator (+160 ps). Against the previous synthesis, vdf_div went from 104,889 to 33,746 cells, vdf_unpack from 71,667 to 53,250, vdf_elem from 156,629 to 145,726 (from -1,051 ps to +160 ps), and the block from 629,877 to 529,239. `make synth` took 62 minutes on 8 cores beside the test and layout jobs, most of it the synthesis of vdf_elem.
+
+## Layout
+
+`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side. The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_mul_sum and vdf_glue (the logic of vdf_top between its units). vdf_unpack_convert (25,023 cells) and vdf_unpack_lane (8,695 cells, three instances) are the sub-modules of vdf_unpack, measured with `make synth-<module>`. Two partitions have been laid out. Both were run on commit 442e668, and the sources of both units are unchanged since then.
+
+| Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| vdf_add | 442e668 | 17,265 | 2,229 | 54% | 883 | 31 | 1,405 | 23 | 0 at both corners | 0 | 0 |
+| vdf_round | 442e668 | 20,420 | 2,421 | 50% | 89 | 29 | 1,018 | 46 | 0 at both corners | 0 | 0 |
+
+The cells include the tap cells and the buffers of timing repair. Each took about three hours on a machine with a load average near 30. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
 
 ## Known issues
 
@@ -134,11 +150,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
-- @@ELEM_TIMING@@
+- vdf_elem meets the clock in `make synth` (+160 ps at WC) but has 145,726 cells (16,129 um^2), more than vdf_mul, against the expectation that a digit-recurrence unit comes out well below the multiplier. Its cells by sub-module have not been measured after the rework, so the manual does not yet say where they go. The first-digit table (356 entries of 184 bits) is unchanged and the ten 44-digit row registers of the antilogarithm are new.
 - With multiplies and adds in flight, an elementary operation's borrowed passes wait for booked array cycles and its result for a round slot. The booking rules allow 55 cycles in vdf_elem for decimal64 exp, 59 for 10^x and 64 for ln and log10, above the 48 of the requirements (77, 81 and 85 in decimal128, within 100). `top_elem_contention` measures at most 44, 44 and 46, so no test reaches the bound. The fix books the first borrowed pass at issue and lets vdf_elem announce its ready cycle ahead of its request, which changes the late-result booking of vdf_issue and has not been made.
-- @@AREA@@
+- The whole block has 529,239 cells and 63,448 um^2 before placement, of which vdf_elem, vdf_mul and vdf_retire are 67%.
 - vdf_mul (its array has about 95,000 cells in one unregistered stage), vdf_elem and vdf_retire (its register file has about 57,000 cells) are over the 40,000 cells of a layout partition, and none of them is cut into partitions yet. The cuts are known (three registered sub-trees in the multiplier array, the register file split by bits and moved to vdf_top), but the multiplier cut needs its last adder levels to fit the stage of the low half add, or the multiply latency grows.
-- `make pnr` has run on no partition to the end. The first two layouts (vdf_add and vdf_round at 15,292 and 20,190 cells) were still in detailed routing after about three hours on a machine with a load average near 30, so the table of `make pnr` has no row yet. Laying out the logic of a unit around its sub-module partitions also needs the flow's block abstracts, which `make pnr` does not build.
+- `make pnr` has laid out only vdf_add and vdf_round, both routed with no DRC violation and no negative slack at either corner. The other partitions have not run, because a layout of 15,000 to 20,000 cells took about three hours on this machine under load. Laying out the logic of a unit around its sub-module partitions also needs the flow's block abstracts, which `make pnr` does not build.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50 and M53 left because their lines are gone.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
@@ -147,7 +163,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format. No assertion checks the four-cycle grant bound at the top level.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `make gate` ran on the netlists of the RTL at the start of this work (commit 79a4118), before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs the shorter Icarus test on the whole netlist instead. That test never offers on both lanes in one cycle, and has no flush, trap or store backpressure, and its two elementary cases have exact results.
-- @@CI@@
+- `.ci/run` was measured once on the final tree, in a fresh clone with an empty HOME, on 8 cores with synthesis and layout jobs running beside it (load average 20 to 28). Lint, elab, test (65 passed, 1 known failure), coverage, formal and formal-sim took about 18 minutes, and the mutants 24 minutes. That run stopped at M66, which survived its test, before `make accuracy`. M66 was then proved equivalent with eqy and its row names the proof, and `make accuracy` ran alone on the same clone. `.ci/run` has not been measured on 2 cores. A run on 2 cores of an earlier tree, under the same load, reached the mutants after about 45 minutes and was stopped there.
 - `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, which run somewhat slower than plain builds, and the mutant builds rely on ccache for their speed.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal. No test in `dv/tests.txt` runs the bit-accurate model of vdf_elem.
