@@ -146,7 +146,7 @@ The cells include the tap cells and the buffers of timing repair. Each took abou
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as a release, because vdf_elem has not been shown to meet the clock in `make synth` and `make pnr` has not finished on every partition.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only two partitions, three units over 40,000 cells are not yet cut into partitions, and a decimal64 elementary operation can exceed 48 cycles under sustained multiply traffic.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
@@ -162,7 +162,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format. No assertion checks the four-cycle grant bound at the top level.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
-- `make gate` ran on the netlists of the RTL at the start of this work (commit 79a4118), before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs the shorter Icarus test on the whole netlist instead. That test never offers on both lanes in one cycle, and has no flush, trap or store backpressure, and its two elementary cases have exact results.
+- `make gate` ran on the netlists of commit 79a4118, before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs the shorter Icarus test on the whole netlist instead. That test never offers on both lanes in one cycle, and has no flush, trap or store backpressure, and its two elementary cases have exact results.
 - `.ci/run` was measured once on the final tree, in a fresh clone with an empty HOME, on 8 cores with synthesis and layout jobs running beside it (load average 20 to 28). Lint, elab, test (65 passed, 1 known failure), coverage, formal and formal-sim took about 18 minutes, and the mutants 24 minutes. That run stopped at M66, which survived its test, before `make accuracy`. M66 was then proved equivalent with eqy and its row names the proof, and `make accuracy` ran alone on the same clone. `.ci/run` has not been measured on 2 cores. A run on 2 cores of an earlier tree, under the same load, reached the mutants after about 45 minutes and was stopped there.
 - `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, which run somewhat slower than plain builds, and the mutant builds rely on ccache for their speed.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
