@@ -135,18 +135,20 @@ These figures come from `make synth` on commit 653bb31. The only later RTL chang
 
 ## Layout
 
-`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side. The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_mul_sum and vdf_glue (the logic of vdf_top between its units). vdf_unpack_convert (25,023 cells) and vdf_unpack_lane (8,695 cells, three instances) are the sub-modules of vdf_unpack, measured with `make synth-<module>`. Two partitions have been laid out. Both were run on commit 442e668, and the sources of both units are unchanged since then.
+`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side. The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_mul_sum and vdf_glue (the logic of vdf_top between its units). vdf_unpack_convert (25,023 cells) and vdf_unpack_lane (8,695 cells, three instances) are the sub-modules of vdf_unpack, measured with `make synth-<module>`. Four partitions have been laid out. vdf_add and vdf_round ran on commit 442e668, and their sources are unchanged since then. vdf_hold and vdf_cvt ran on commit c217bde, whose RTL is that of this tree but for an unused function of vdf_elem_iter.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | vdf_add | 442e668 | 17,265 | 2,229 | 54% | 883 | 31 | 1,405 | 23 | 0 at both corners | 0 | 0 |
 | vdf_round | 442e668 | 20,420 | 2,421 | 50% | 89 | 29 | 1,018 | 46 | 0 at both corners | 0 | 0 |
+| vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 |
+| vdf_cvt | c217bde | 3,268 | 451 | 55% | 1,183 | 27 | 1,505 | 48 | 0 at both corners | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. Each took about three hours on a machine with a load average near 30. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, and vdf_hold and vdf_cvt about 20 minutes each. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only two partitions, three units over 40,000 cells are not yet cut into partitions, and a decimal64 elementary operation can exceed 48 cycles under sustained multiply traffic.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only four partitions, three units over 40,000 cells are not yet cut into partitions, and a decimal64 elementary operation can exceed 48 cycles under sustained multiply traffic.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
@@ -154,7 +156,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - With multiplies and adds in flight, an elementary operation's borrowed passes wait for booked array cycles and its result for a round slot. The booking rules allow 55 cycles in vdf_elem for decimal64 exp, 59 for 10^x and 64 for ln and log10, above the 48 of the requirements (77, 81 and 85 in decimal128, within 100). `top_elem_contention` measures at most 44, 44 and 46, so no test reaches the bound. The fix books the first borrowed pass at issue and lets vdf_elem announce its ready cycle ahead of its request, which changes the late-result booking of vdf_issue and has not been made.
 - The whole block has 529,239 cells and 63,448 um^2 before placement, of which vdf_elem, vdf_mul and vdf_retire are 67%.
 - vdf_mul (its array has about 95,000 cells in one unregistered stage), vdf_elem and vdf_retire (its register file has about 57,000 cells) are over the 40,000 cells of a layout partition, and none of them is cut into partitions yet. The cuts are known (three registered sub-trees in the multiplier array, the register file split by bits and moved to vdf_top), but the multiplier cut needs its last adder levels to fit the stage of the low half add, or the multiply latency grows.
-- `make pnr` has laid out only vdf_add and vdf_round, both routed with no DRC violation and no negative slack at either corner. The other partitions have not run, because a layout of 15,000 to 20,000 cells took about three hours on this machine under load. Laying out the logic of a unit around its sub-module partitions also needs the flow's block abstracts, which `make pnr` does not build.
+- `make pnr` has laid out only vdf_add, vdf_round, vdf_hold and vdf_cvt, each routed with no DRC violation and no negative slack at either corner. vdf_issue, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_mul_sum and vdf_glue have not run, because a layout of 15,000 to 20,000 cells took about three hours on this machine under load. Laying out the logic of a unit around its sub-module partitions also needs the flow's block abstracts, which `make pnr` does not build.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50 and M53 left because their lines are gone.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
