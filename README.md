@@ -165,7 +165,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format. No assertion checks the four-cycle grant bound at the top level.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `make gate` ran on the netlists of commit 79a4118, before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs the shorter Icarus test on the whole netlist instead. That test never offers on both lanes in one cycle, and has no flush, trap or store backpressure, and its two elementary cases have exact results.
-- `.ci/run` was measured once on the final tree, in a fresh clone with an empty HOME, on 8 cores with synthesis and layout jobs running beside it (load average 20 to 28). Lint, elab, test (65 passed, 1 known failure), coverage, formal and formal-sim took about 18 minutes, and the mutants 24 minutes. That run stopped at M66, which survived its test, before `make accuracy`. M66 was then proved equivalent with eqy and its row names the proof, and `make accuracy` ran alone on the same clone. `.ci/run` has not been measured on 2 cores. A run on 2 cores of an earlier tree, under the same load, reached the mutants after about 45 minutes and was stopped there.
+- `.ci/run` was measured once on the final tree, in a fresh clone with an empty HOME, on 8 cores with synthesis and layout jobs running beside it (load average 20 to 28). Lint, elab, test (65 passed, 1 known failure), coverage, formal and formal-sim took about 18 minutes, and the mutants 24 minutes. That run stopped at M66, which survived its test, before `make accuracy`. M66 was then proved equivalent with eqy and its row names the proof, and `make accuracy` then passed alone on the same clone in 5 minutes. `.ci/run` has not been measured on 2 cores. A run on 2 cores of an earlier tree, under the same load, reached the mutants after about 45 minutes and was stopped there.
 - `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, which run somewhat slower than plain builds, and the mutant builds rely on ccache for their speed.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal. No test in `dv/tests.txt` runs the bit-accurate model of vdf_elem.
