@@ -147,7 +147,7 @@ vdf_unpack has one 113-bit binary-to-BCD converter. A decimal128 BID operation w
 Reservation table
 ~~~~~~~~~~~~~~~~~
 
-The table books, for each future cycle up to ``RSV_HORIZON``, the round entry, the round exit, the holding-line arrival of vdf_add, the multiplier array input and the multiplier exit. The round latency ``RL`` is 2 or 3 cycles by timing class.
+The table books, for each future cycle up to ``RSV_HORIZON`` (21), the round entry, the round exit, the holding-line arrival of vdf_add, the multiplier array input and the multiplier exit. Two further rows hold the array input and multiplier exit cycles that the elementary operation in flight may use for its borrowed passes. The round latency ``RL`` is 2 or 3 cycles by timing class.
 
 .. list-table::
    :header-rows: 1
@@ -160,14 +160,40 @@ The table books, for each future cycle up to ``RSV_HORIZON``, the round entry, t
      - array input t+3 (and t+4 for decimal128), multiplier exit and entry E (t+11 or t+13), exit E+RL
    * - conversion
      - entry E = t+6, exit E+RL
-   * - divide, elementary
-     - none at issue, with one operation of each in flight
-   * - late result (divide or elementary done)
+   * - divide
+     - none at issue, with one operation in flight
+   * - elementary
+     - pass rows: array input t+6+i and multiplier exit t+14+i for each pass slot i of its function and format, with one operation in flight
+   * - announced result (``o_announce`` in cycle a)
+     - entry a+15+k and exit a+15+k+RL, for the smallest k in 0 to 2 with both free
+   * - late result (divide, or elementary without announcement)
      - entry c+1 and exit c+1+RL for a grant in cycle c
    * - borrowed pass
      - array input c+1 and multiplier exit c+9 for a grant in cycle c
 
-An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply at the IQ head. A late result whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet, so the wait is bounded by the reservation horizon.
+.. list-table:: Pass slots booked at issue (slot i is a grant in cycle c+2+i, with c the ``i_valid`` cycle of vdf_elem)
+   :header-rows: 1
+
+   * - Function
+     - Decimal64
+     - Decimal128
+   * - exp
+     - 1
+     - 1, 2
+   * - 10^x, ln
+     - 0, 1
+     - 0, 1, 2
+   * - log10
+     - 0
+     - 0
+
+A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can therefore wait until t+6 (a decimal64 multiply from t+3 on). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
+
+An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply at the IQ head, and a refused one stops multiplies from issuing until it is granted. At the top level no borrow request is refused.
+
+vdf_elem announces its result request 14 cycles ahead (``ELEM_LEAD``). The entry of the announced pair lies at least 15 cycles ahead and its exit at least 17, beyond every slot that issue books (entry at most 13 and exit at most 16 cycles ahead), so only a late booking of the divider can hold one of the three candidate pairs. That booking blocks at most two of them, because it blocks one entry and one exit. The announced pair is booked in the announcement cycle after any divider booking of the same cycle, and the request then finds its grant due in the cycle it rises or at most two cycles later.
+
+A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 12 and exit 15, and at most one other late or announced booking lies further out, so the pair is found at most 15 cycles ahead in decimal64 and 14 in decimal128. The wait is therefore at most 15 cycles for a decimal64 result and 14 for a decimal128 one, and one cycle more for an elementary result that the divider displaced in its first cycle. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair.
 
 vdf_unpack
 ----------
@@ -690,7 +716,9 @@ Borrowed passes
 
 The pass list holds up to three passes. ``o_borrow_req`` is raised from a register while a pass waits, a refused request stays up, and a grant in cycle s sends the pass on ``o_pass`` in s+1. A nine-bit line shifts a marker from each grant, and a product on ``i_pass_valid`` is taken only when the marker of a pass of the current operation reaches its end. Products return in issue order and are placed into W or B by the shift recorded with the pass. A grant in a cycle whose flush covers the operation is not taken, so no pass leaves, and the array slot that vdf_issue booked for it stays unused.
 
-A logarithm adds the k ln10 products to B while it iterates. A product is placed and registered in the cycle it is taken, and B adds it in the next cycle. The register is loaded without the flush condition, so neither the flush tag nor the product input reaches the accumulator in the same cycle. A flushed product does no harm, because B is cleared at the next accept. When a product is taken in or after the last digit step, or is still in flight then, the sequencer waits in the drain state (ST_LDRAIN) until it has been added, and then resolves B. At the top level this state is not reached. vdf_issue grants a waiting borrow request within four cycles, because it stops issuing multiplies while the request waits, and the multiplier bookings already made move past the entry and exit slots of a borrowed pass within that time. The last product then returns by c+20 (pass list loaded in c+1, two passes each waiting at most four cycles, nine cycles in flight) and reaches B in c+21, while the last digit step of a logarithm with c1 = 1 comes in c+29 (c+47), and later still after a first-factor pass. The unit testbench reaches the state by withholding grants.
+The first pass is requested in c+2 (exp in c+3, after the exponent estimate), and each further pass in the cycle after the grant of the one before. vdf_issue books all of these cycles for the function and format when the operation issues (see Reservation table), so at the top level every request is granted in the cycle it rises. A simulation assertion checks that a pass requested while every earlier one was granted at once falls on a booked slot, and vdf_top asserts that no borrow request is refused.
+
+A logarithm adds the k ln10 products to B while it iterates. A product is placed and registered in the cycle it is taken, and B adds it in the next cycle. The register is loaded without the flush condition, so neither the flush tag nor the product input reaches the accumulator in the same cycle. A flushed product does no harm, because B is cleared at the next accept. When a product is taken in or after the last digit step, or is still in flight then, the sequencer waits in the drain state (ST_LDRAIN) until it has been added, and then resolves B. At the top level this state is not reached, because every pass is granted as requested. The last product then returns by c+13 and reaches B in c+14, while the last digit step of a logarithm with c1 = 1 comes in c+29 (c+47), and later still after a first-factor pass. The unit testbench reaches the state by withholding grants.
 
 Final step
 ~~~~~~~~~~
@@ -790,30 +818,60 @@ The operation arrives in cycle c, where the leading zeros are counted and the co
 
 Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass and gives ``o_valid`` in c+27 (c+45). A logarithm with c1 = 1 places m - 1 in c+2, starts its digits in c+3 and gives ``o_valid`` in c+34 (c+52), or in c+32 (c+50) near one when its run starts at j0 >= 5. A special argument gives ``o_valid`` in c+3.
 
-Every refused borrow request and every cycle without a grant adds one cycle. A refused request stops multiplies from issuing, and a multiply issued before the request books the array input at most 3 cycles and the multiplier exit at most 12 cycles after it (a decimal128 multiply issued in the cycle before). A pass uses the array input one cycle and the exit nine cycles after its grant, so it is granted at most 4 cycles after it is first requested. The result waits for a round slot at most 13 cycles in decimal64 and 12 in decimal128, because issue stalls in the cycle of the request, every entry and exit booked by an earlier operation lies at most 12 and 15 cycles ahead, and only a late result of the divider can book further. Without divides in flight, the booking rules give these worst cases in vdf_elem.
+Every refused borrow request and every cycle without a grant adds one cycle. At the top level no borrow request is refused, so the passes keep the cycles above under any traffic.
 
-.. list-table:: Worst cycles in vdf_elem under multiplier and round traffic, without divides
+The result request is announced on ``o_announce`` ``ELEM_LEAD`` (14) cycles before ``o_req`` rises. The announcement leaves its register in the cycle after the digit step that lies 11 steps before the last one. A logarithm whose products are still due in that step is not announced, because it may drain, but at the top level its products have returned long before. vdf_issue books the round pair for the announced request at once, and the request is granted in the cycle it rises, or at most two cycles later when a late booking of the divider holds the announced pair. Special arguments, and exp near one in decimal128, request too early to be announced and take the late path, which waits at most 16 cycles in decimal64 and 15 in decimal128.
+
+.. list-table:: Worst cycles in vdf_elem under any traffic (schedule with immediate grants plus the wait for the round pair)
    :header-rows: 1
 
    * - Function
      - Decimal64
      - Decimal128
-   * - exp, ``|x| >= 1``
-     - 38 + 4 + 13 = 55
-     - 57 + 8 + 12 = 77
-   * - 10^x
-     - 38 + 8 + 13 = 59
-     - 57 + 12 + 12 = 81
+   * - exp with ``|x| >= 1``, 10^x
+     - 38 + 2 = 40
+     - 57 + 2 = 59
+   * - exp with ``|x| < 1``
+     - 27 + 2 = 29
+     - 45 + 2 = 47
    * - ln, log10
-     - 43 + 8 + 13 = 64
-     - 61 + 12 + 12 = 85
+     - 43 + 2 = 45
+     - 61 + 2 = 63
+   * - exp near one
+     -
+     - 6 + 15 = 21
+   * - special arguments
+     - 3 + 16 = 19
+     - 3 + 15 = 18
 
-The decimal64 figures exceed 48 cycles under sustained traffic, mostly through the wait for a round slot, which the unit cannot shorten through its present interface to vdf_issue.
+Without a divide in flight the wait of an announced result is zero, and the first term alone is the worst case.
 
 Flush and request
 ~~~~~~~~~~~~~~~~~
 
-A flush that covers the operation's tag, in any cycle including the arrival cycle, returns the sequencer to idle, empties the pass list and clears the marker line, so products of its passes still in flight are ignored. ``o_req`` comes from a register and is gated by the same flush condition, so it drops in the flush cycle itself, and a grant in that cycle does not raise ``o_valid``. A grant loads ``o_rnd`` from the record in the same cycle, so ``o_valid`` follows one cycle after the grant.
+A flush that covers the operation's tag, in any cycle including the arrival cycle, returns the sequencer to idle, empties the pass list and clears the marker line, so products of its passes still in flight are ignored. ``o_req`` comes from a register and is gated by the same flush condition, so it drops in the flush cycle itself, and a grant in that cycle does not raise ``o_valid``. A grant loads ``o_rnd`` from the record in the same cycle, so ``o_valid`` follows one cycle after the grant. ``o_announce`` is gated by the flush condition in the same way, and vdf_issue releases a pair that it has booked for a request that a flush removes.
+
+.. list-table:: Request signals between vdf_elem and vdf_issue
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``o_borrow_req``
+     - to vdf_issue
+     - a pass waits, held until granted
+   * - ``i_borrow_grant``
+     - from vdf_issue
+     - the pass leaves on ``o_pass`` in the next cycle
+   * - ``o_announce``
+     - to vdf_issue
+     - one cycle, exactly ``ELEM_LEAD`` cycles before ``o_req`` rises
+   * - ``o_req``, ``o_req_d128``
+     - to vdf_issue
+     - the result waits for a round slot, with its format, held until granted
+   * - ``i_grant``
+     - from vdf_issue
+     - the result enters vdf_round in the next cycle
 
 Elementary function numerics
 ----------------------------

@@ -12,7 +12,8 @@ module vdf_elem
     /* verilator lint_off UNUSEDSIGNAL */
     input  upk_t i_upk,
     /* verilator lint_on UNUSEDSIGNAL */
-    // late result, entering vdf_round in the cycle after the grant
+    // late result, announced ELEM_LEAD cycles ahead and entering vdf_round after the grant
+    output logic o_announce,
     output logic o_req,
     output logic o_req_d128,
     input  logic i_grant,
@@ -42,6 +43,8 @@ module vdf_elem
   localparam int K_DIGITS = 5;
   localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
   localparam int HUGE_ADJ = 4;
+  localparam int TAIL_CYCLES = 4;
+  localparam int ANNOUNCE_STEPS = ELEM_LEAD + 1 - TAIL_CYCLES;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -704,6 +707,17 @@ module vdf_elem
       .o_record   (record)
   );
 
+  // The announcement leaves ELEM_LEAD cycles before the request, from the digit step that lies
+  // ANNOUNCE_STEPS before the last. A logarithm whose products are still due may drain after its
+  // last step, so it is not announced and takes the late path.
+  logic announce_r;
+  logic announce_nxt;
+
+  assign announce_nxt = !flush_hit &&
+      ((state_r == ST_ITER && int'(index_r) + ANNOUNCE_STEPS == last_index) ||
+       (state_r == ST_LAPPLY && int'(index_r) + ANNOUNCE_STEPS == int'(log_last_r) &&
+        !products_due));
+
   // request and output
   logic req_r;
   logic out_valid_r;
@@ -711,9 +725,11 @@ module vdf_elem
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      announce_r <= 1'b0;
       req_r <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
+      announce_r <= announce_nxt;
       req_r <= !flush_hit && (state_nxt == ST_REQ);
       out_valid_r <= req_r && i_grant && !flush_hit;
     end
@@ -723,6 +739,7 @@ module vdf_elem
     if (req_r && i_grant) out_rnd_r <= record;
   end
 
+  assign o_announce = announce_r && !flush_hit;
   assign o_req = req_r && !flush_hit;
   assign o_req_d128 = ctl_r.d128;
   assign o_valid = out_valid_r;
@@ -732,6 +749,52 @@ module vdf_elem
   assign o_pass = pass_r;
 
 `ifndef SYNTHESIS
+  // Cycles from i_valid, without those spent on a refused request. A testbench that withholds
+  // grants is answerable for those cycles, and vdf_top checks the full count against the bound.
+  int unsigned own_cycles_r;
+  int unsigned since_valid_r;
+  logic withheld;
+  logic borrow_refused_r;
+  logic [ELEM_PASS_SLOTS-1:0] booked_passes;
+  logic [ELEM_LEAD-1:0] announce_line_r;
+
+  assign withheld = (o_borrow_req && !i_borrow_grant) || (o_req && !i_grant);
+  assign booked_passes = elem_pass_mask(ctl_r.op, ctl_r.d128);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept) begin
+      own_cycles_r <= 1;
+      since_valid_r <= 1;
+      borrow_refused_r <= 1'b0;
+    end else begin
+      if (!withheld) own_cycles_r <= own_cycles_r + 1;
+      since_valid_r <= since_valid_r + 1;
+      borrow_refused_r <= borrow_refused_r || (o_borrow_req && !i_borrow_grant);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_hit) announce_line_r <= '0;
+    else announce_line_r <= {announce_line_r[ELEM_LEAD-2:0], o_announce};
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> own_cycles_r <= (ctl_r.d128 ? ELEM_LAT_D128 : ELEM_LAT_D64));
+
+  // one announcement, and the request exactly ELEM_LEAD cycles after it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_announce |-> !req_r && announce_line_r == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      announce_line_r[ELEM_LEAD-1] && !flush_hit |-> o_req);
+
+  // While every earlier pass was granted at once, a pass is requested in a cycle that vdf_issue
+  // booked for the function and format.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_borrow_req && !borrow_refused_r |->
+      since_valid_r >= ELEM_PASS_FIRST && since_valid_r < ELEM_PASS_FIRST + ELEM_PASS_SLOTS &&
+      booked_passes[since_valid_r-ELEM_PASS_FIRST]);
+
   // one operation at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy);
 

@@ -62,9 +62,18 @@ package vdf_pkg;
   localparam int MUL_B_DIGITS = 17;
   localparam int PROD_DIGITS = DIGITS + MUL_B_DIGITS;
 
-  // round entry offset from the issue cycle, and the reservation horizon
+  // round entry offset from the issue cycle
   localparam int PIPE_BASE = ISSUE_LAT + UNPACK_LAT;
-  localparam int RSV_HORIZON = PIPE_BASE + MUL_LAT_D128 + RND_LAT_D128 + 1;
+
+  // Borrowed passes of vdf_elem are granted 2 to 4 cycles after its i_valid, and its result
+  // request is announced ELEM_LEAD cycles ahead, past every round exit that issue can book, so
+  // that only a late booking of the divider can hold the announced pair.
+  localparam int ELEM_PASS_FIRST = 2;
+  localparam int ELEM_PASS_SLOTS = 3;
+  localparam int RSV_ISSUE_REACH = PIPE_BASE + MUL_LAT_D128 + RND_LAT_D128;
+  localparam int ELEM_LEAD = RSV_ISSUE_REACH - RND_LAT_D64;
+  localparam int ELEM_LEAD_PAIRS = 3;
+  localparam int RSV_HORIZON = ELEM_LEAD + ELEM_LEAD_PAIRS + RND_LAT_D128 + 1;
 
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [REG_W-1:0] reg_t;
@@ -389,6 +398,17 @@ package vdf_pkg;
       // to-integer takes the integer from the last stage of the decimal128 BID encoder
       OP_CVT_D128DPD, OP_CVT_D128BID, OP_CVT_TO_S64, OP_CVT_TO_U64: op_d128 = 1'b1;
       default: op_d128 = fmt[1];
+    endcase
+  endfunction
+
+  // grant cycles of the passes that an elementary operation can borrow, bit i for a grant
+  // ELEM_PASS_FIRST + i cycles after its i_valid, over every argument of its function and format
+  function automatic logic [ELEM_PASS_SLOTS-1:0] elem_pass_mask(opcode_e op, logic d128);
+    case (op)
+      OP_EXP: elem_pass_mask = d128 ? 3'b110 : 3'b010;
+      OP_EXP10, OP_LN: elem_pass_mask = d128 ? 3'b111 : 3'b011;
+      OP_LOG10: elem_pass_mask = 3'b001;
+      default: elem_pass_mask = 3'b000;
     endcase
   endfunction
 

@@ -7,18 +7,20 @@ module vdf_reserve
     input tag_t i_flush_tag,
 
     // operation at the IQ head
-    input  pipe_e       i_head_pipe,
-    input  logic        i_head_d128,
-    output logic        o_head_free,
-    output logic  [2:0] o_head_hold,
-    output logic        o_late_stall,
-    input  logic        i_issue,
-    input  tag_t        i_issue_tag,
+    input  pipe_e         i_head_pipe,
+    input  opcode_e       i_head_op,
+    input  logic          i_head_d128,
+    output logic          o_head_free,
+    output logic    [2:0] o_head_hold,
+    output logic          o_late_stall,
+    input  logic          i_issue,
+    input  tag_t          i_issue_tag,
 
     // late results and borrowed passes
     input  logic i_div_req,
     input  logic i_div_d128,
     output logic o_div_grant,
+    input  logic i_elem_announce,
     input  logic i_elem_req,
     input  logic i_elem_d128,
     output logic o_elem_grant,
@@ -35,6 +37,9 @@ module vdf_reserve
   localparam int CVT_OUT = PIPE_BASE + CVT_LAT;
   localparam int BORROW_IN = 1;
   localparam int BORROW_OUT = BORROW_IN + MUL_LAT_D64;
+  localparam int PASS_IN = PIPE_BASE + ELEM_PASS_FIRST + BORROW_IN;
+  localparam int PASS_OUT = PIPE_BASE + ELEM_PASS_FIRST + BORROW_OUT;
+  localparam int LEAD_ENTRY = ELEM_LEAD + 1;
   localparam int COUNT_W = $clog2(HORIZON);
 
   // bit j of each table stands for the cycle j cycles from now
@@ -43,6 +48,8 @@ module vdf_reserve
   logic        [HORIZON-1:0] arrive_r;
   logic        [HORIZON-1:0] mul_in_r;
   logic        [HORIZON-1:0] mul_out_r;
+  logic        [HORIZON-1:0] pass_in_r;
+  logic        [HORIZON-1:0] pass_out_r;
 
   logic        [HORIZON-1:0] issue_entry;
   logic        [HORIZON-1:0] issue_exit;
@@ -53,12 +60,19 @@ module vdf_reserve
   logic        [HORIZON-1:0] late_exit;
   logic        [HORIZON-1:0] borrow_mul_in;
   logic        [HORIZON-1:0] borrow_mul_out;
+  logic        [HORIZON-1:0] issue_pass_in;
+  logic        [HORIZON-1:0] issue_pass_out;
+  logic        [HORIZON-1:0] lead_entry;
+  logic        [HORIZON-1:0] lead_exit;
+  logic        [HORIZON-1:0] release_entry;
+  logic        [HORIZON-1:0] release_exit;
 
   logic                      add_found;
   logic        [        2:0] add_hold;
   logic                      add_free;
   logic                      mul_free;
   logic                      cvt_free;
+  logic                      elem_issue;
   int unsigned               arrive_at;
   int unsigned               mul_out_at;
   int unsigned               head_rl;
@@ -72,8 +86,10 @@ module vdf_reserve
 
   logic                      div_wait_r;
   logic        [COUNT_W-1:0] div_count_r;
+  logic                      div_wait_d128_r;
   logic                      elem_wait_r;
   logic        [COUNT_W-1:0] elem_count_r;
+  logic                      elem_wait_d128_r;
   logic                      div_new;
   logic                      elem_new;
   logic                      late_new;
@@ -87,6 +103,11 @@ module vdf_reserve
   logic                      div_due;
   logic                      elem_due;
   logic                      borrow_wait;
+
+  if (LEAD_ENTRY <= PIPE_BASE + MUL_LAT_D128 || LEAD_ENTRY + RND_LAT_D64 <= RSV_ISSUE_REACH)
+  begin : g_lead_check
+    $error("ELEM_LEAD must reach past every round slot that issue books");
+  end
 
   // first free hold for an add
   always_comb begin
@@ -108,7 +129,9 @@ module vdf_reserve
   assign add_free = !arrive_r[arrive_at] && add_found;
   assign mul_free = !mul_in_r[MUL_IN] && !(i_head_d128 && mul_in_r[MUL_IN+1]) &&
                     !mul_out_r[mul_out_at] && !entry_r[mul_out_at] &&
-                    !exit_r[mul_out_at+head_rl] && !borrow_wait;
+                    !exit_r[mul_out_at+head_rl] && !borrow_wait &&
+                    !pass_in_r[MUL_IN] && !(i_head_d128 && pass_in_r[MUL_IN+1]) &&
+                    !pass_out_r[mul_out_at];
   assign cvt_free = !entry_r[CVT_OUT] && !exit_r[CVT_OUT+head_rl];
 
   always_comb begin
@@ -123,6 +146,7 @@ module vdf_reserve
   end
 
   assign o_head_hold = (i_head_pipe == PIPE_ADD) ? add_hold : '0;
+  assign elem_issue  = i_issue && i_head_pipe == PIPE_ELEM;
 
   // bookings of the issuing operation
   always_comb begin
@@ -151,6 +175,21 @@ module vdf_reserve
         end
         default: ;
       endcase
+    end
+  end
+
+  // Every pass that the operation can borrow has its array input and multiplier exit booked at
+  // issue, so a pass is granted in the cycle it is requested. Unused bookings stay empty.
+  logic [ELEM_PASS_SLOTS-1:0] pass_mask;
+
+  assign pass_mask = elem_pass_mask(i_head_op, i_head_d128);
+
+  always_comb begin
+    issue_pass_in  = '0;
+    issue_pass_out = '0;
+    for (int i = 0; i < ELEM_PASS_SLOTS; i++) begin
+      issue_pass_in[PASS_IN+i]   = pass_mask[i];
+      issue_pass_out[PASS_OUT+i] = pass_mask[i];
     end
   end
 
@@ -232,6 +271,55 @@ module vdf_reserve
     end
   end
 
+  // An announced elementary result takes the first free pair from ELEM_LEAD cycles ahead. Issue
+  // cannot reach these slots, and only a divider booking, this cycle's included, can hold them.
+  logic                              announce;
+  logic        [        HORIZON-1:0] entry_taken;
+  logic        [        HORIZON-1:0] exit_taken;
+  logic        [ELEM_LEAD_PAIRS-1:0] lead_free;
+  logic                              lead_found;
+  int unsigned                       lead_pick;
+
+  assign announce = i_elem_announce && !elem_flushed;
+  assign entry_taken = entry_r | late_entry;
+  assign exit_taken = exit_r | late_exit;
+
+  always_comb begin
+    for (int d = 0; d < ELEM_LEAD_PAIRS; d++) begin
+      lead_free[d] = !entry_taken[LEAD_ENTRY+d] &&
+          !(i_elem_d128 ? exit_taken[LEAD_ENTRY+d+RND_LAT_D128] :
+                          exit_taken[LEAD_ENTRY+d+RND_LAT_D64]);
+    end
+    lead_found = 1'b0;
+    lead_pick  = 0;
+    for (int d = ELEM_LEAD_PAIRS - 1; d >= 0; d--) begin
+      if (lead_free[d]) begin
+        lead_found = 1'b1;
+        lead_pick  = d;
+      end
+    end
+    lead_entry = '0;
+    lead_exit  = '0;
+    if (announce && lead_found) begin
+      lead_entry[LEAD_ENTRY+lead_pick] = 1'b1;
+      lead_exit[LEAD_ENTRY+lead_pick+(i_elem_d128?RND_LAT_D128 : RND_LAT_D64)] = 1'b1;
+    end
+  end
+
+  // a flushed result waiting for its booked pair gives it back
+  always_comb begin
+    release_entry = '0;
+    release_exit  = '0;
+    if (div_wait_r && div_flushed) begin
+      release_entry[div_count_r] = 1'b1;
+      release_exit[int'(div_count_r)+(div_wait_d128_r?RND_LAT_D128 : RND_LAT_D64)] = 1'b1;
+    end
+    if (elem_wait_r && elem_flushed) begin
+      release_entry[elem_count_r] = 1'b1;
+      release_exit[int'(elem_count_r)+(elem_wait_d128_r?RND_LAT_D128 : RND_LAT_D64)] = 1'b1;
+    end
+  end
+
   assign div_due      = div_wait_r && div_count_r == COUNT_W'(1);
   assign elem_due     = elem_wait_r && elem_count_r == COUNT_W'(1);
   assign o_div_grant  = i_rst_n && ((div_due && i_div_req) || (div_new && late_now));
@@ -254,10 +342,22 @@ module vdf_reserve
       if (elem_wait_r) begin
         elem_wait_r  <= !elem_due && !elem_flushed;
         elem_count_r <= elem_count_r - 1'b1;
+      end else if (announce && lead_found) begin
+        elem_wait_r  <= 1'b1;
+        elem_count_r <= COUNT_W'(ELEM_LEAD + lead_pick);
       end else if (elem_new && !late_now && late_found) begin
         elem_wait_r  <= !elem_flushed;
         elem_count_r <= COUNT_W'(late_slot - 1);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!div_wait_r) begin
+      div_wait_d128_r <= i_div_d128;
+    end
+    if (!elem_wait_r) begin
+      elem_wait_d128_r <= i_elem_d128;
     end
   end
 
@@ -281,11 +381,28 @@ module vdf_reserve
       mul_in_r  <= '0;
       mul_out_r <= '0;
     end else begin
-      entry_r   <= (entry_r | issue_entry | late_entry) >> 1;
-      exit_r    <= (exit_r | issue_exit | late_exit) >> 1;
+      entry_r   <= ((entry_r & ~release_entry) | issue_entry | late_entry | lead_entry) >> 1;
+      exit_r    <= ((exit_r & ~release_exit) | issue_exit | late_exit | lead_exit) >> 1;
       arrive_r  <= (arrive_r | issue_arrive) >> 1;
       mul_in_r  <= (mul_in_r | issue_mul_in | borrow_mul_in) >> 1;
       mul_out_r <= (mul_out_r | issue_mul_out | borrow_mul_out) >> 1;
+    end
+  end
+
+  // pass bookings belong to the elementary operation in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_in_r  <= '0;
+      pass_out_r <= '0;
+    end else if (elem_issue) begin
+      pass_in_r  <= issue_pass_in >> 1;
+      pass_out_r <= issue_pass_out >> 1;
+    end else if (elem_flushed) begin
+      pass_in_r  <= '0;
+      pass_out_r <= '0;
+    end else begin
+      pass_in_r  <= pass_in_r >> 1;
+      pass_out_r <= pass_out_r >> 1;
     end
   end
 
@@ -293,10 +410,12 @@ module vdf_reserve
   // no booking of a taken slot
   a_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((issue_entry | late_entry) & entry_r) == '0 && (issue_entry & late_entry) == '0);
+    ((issue_entry | late_entry | lead_entry) & entry_r) == '0 &&
+    (issue_entry & late_entry) == '0 && ((issue_entry | late_entry) & lead_entry) == '0);
   a_exit_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((issue_exit | late_exit) & exit_r) == '0 && (issue_exit & late_exit) == '0);
+    ((issue_exit | late_exit | lead_exit) & exit_r) == '0 &&
+    (issue_exit & late_exit) == '0 && ((issue_exit | late_exit) & lead_exit) == '0);
   a_arrive_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_arrive & arrive_r) == '0);
   a_mul_in_free :
@@ -306,6 +425,21 @@ module vdf_reserve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((issue_mul_out | borrow_mul_out) & mul_out_r) == '0 &&
     (issue_mul_out & borrow_mul_out) == '0);
+
+  // multiplies stay off the pass bookings, which find the array free
+  a_pass_in_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue_mul_in & pass_in_r) == '0 && (issue_pass_in & (mul_in_r | borrow_mul_in)) == '0);
+  a_pass_out_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue_mul_out & pass_out_r) == '0 && (issue_pass_out & (mul_out_r | borrow_mul_out)) == '0);
+
+  // an announcement comes before the request, and always finds a pair
+  a_announce_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_elem_announce |-> elem_busy_r && !elem_wait_r && !i_elem_req);
+  a_announce_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) announce |-> lead_found);
 
   // issue only into free slots and never beside a fallback booking
   a_issue_free :

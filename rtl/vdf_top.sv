@@ -135,6 +135,7 @@ module vdf_top
   logic                         div_req;
   logic                         div_req_d128;
   logic                         div_grant;
+  logic                         elem_announce;
   logic                         elem_req;
   logic                         elem_req_d128;
   logic                         elem_grant;
@@ -189,6 +190,7 @@ module vdf_top
     .i_div_req         (div_req),
     .i_div_d128        (div_req_d128),
     .o_div_grant       (div_grant),
+    .i_elem_announce   (elem_announce),
     .i_elem_req        (elem_req),
     .i_elem_d128       (elem_req_d128),
     .o_elem_grant      (elem_grant),
@@ -277,6 +279,7 @@ module vdf_top
     .i_flush_tag       (i_flush_tag),
     .i_valid           (elem_valid),
     .i_upk             (upk),
+    .o_announce        (elem_announce),
     .o_req             (elem_req),
     .o_req_d128        (elem_req_d128),
     .i_grant           (elem_grant),
@@ -414,6 +417,34 @@ module vdf_top
 
   a_commit_lanes: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmt_valid[1] |-> i_cmt_valid[0]);
+
+  // borrowed passes are granted as requested, and an elementary operation meets its bound
+  a_borrow_on_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    borrow_req |-> borrow_grant);
+
+  logic elem_live_r;
+  logic elem_live_d128_r;
+  tag_t elem_live_tag_r;
+  int   elem_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elem_live_r <= 1'b0;
+    end else if (elem_valid && !(i_flush_valid && tag_older(i_flush_tag, upk.ctl.tag))) begin
+      elem_live_r <= 1'b1;
+      elem_live_d128_r <= upk.ctl.d128;
+      elem_live_tag_r <= upk.ctl.tag;
+      elem_cycles_r <= 1;
+    end else if (elem_out_valid || (i_flush_valid && tag_older(i_flush_tag, elem_live_tag_r))) begin
+      elem_live_r <= 1'b0;
+    end else begin
+      elem_cycles_r <= elem_cycles_r + 1;
+    end
+  end
+
+  a_elem_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    elem_out_valid |-> elem_live_r &&
+                       elem_cycles_r <= (elem_live_d128_r ? ELEM_LAT_D128 : ELEM_LAT_D64));
 `endif
 
 endmodule

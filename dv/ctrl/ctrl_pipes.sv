@@ -17,6 +17,7 @@ module ctrl_pipes
     output logic                 o_div_req,
     output logic                 o_div_d128,
     input  logic                 i_div_grant,
+    output logic                 o_elem_announce,
     output logic                 o_elem_req,
     output logic                 o_elem_d128,
     input  logic                 i_elem_grant,
@@ -53,6 +54,11 @@ module ctrl_pipes
 
   int borrow_left;
   int borrow_since;
+
+  // modelled vdf_elem: the cycles of its passes and of its announcement
+  int elem_pass_at[$];
+  int elem_announce_cycle;
+  bit elem_pass_req;
 
   // decimal128 BID operands, one per converter cycle
   data_t captured[NUM_SRC];
@@ -115,6 +121,25 @@ module ctrl_pipes
     return res;
   endfunction
 
+  // Passes at a subset of the cycles that vdf_issue books for the function and format, and an
+  // announcement ELEM_LEAD cycles before a result that is not ready too early for one.
+  function automatic void plan_elem(ctl_t ctl, int now);
+    int start;
+    logic [ELEM_PASS_SLOTS-1:0] mask;
+    start = now + UNPACK_LAT;
+    mask  = elem_pass_mask(ctl.op, ctl.d128);
+    elem_pass_at.delete();
+    for (int i = 0; i < ELEM_PASS_SLOTS; i++) begin
+      if (mask[i] && $urandom_range(99) < elem_pass_pct) begin
+        elem_pass_at.push_back(start + ELEM_PASS_FIRST + i);
+      end
+    end
+    elem_announce_cycle = -1;
+    if (late_ready[1] - start >= ELEM_LEAD + ELEM_PASS_FIRST + ELEM_PASS_SLOTS) begin
+      elem_announce_cycle = late_ready[1] - ELEM_LEAD;
+    end
+  endfunction
+
   function automatic void accept(record_t rec, int now);
     pipe_e pipe;
     int arrival;
@@ -135,6 +160,7 @@ module ctrl_pipes
         entry = arrival + int'(rec.ctl.hold);
       end
       PIPE_MUL: begin
+        if (late_busy[1]) mul_beside_elem++;
         book(SLOT_MUL_IN, now + UNPACK_LAT, rec.id, rec.ctl.tag);
         if (rec.ctl.d128) book(SLOT_MUL_IN, now + UNPACK_LAT + 1, rec.id, rec.ctl.tag);
         entry = now + UNPACK_LAT + (rec.ctl.d128 ? MUL_LAT_D128 : MUL_LAT_D64);
@@ -156,6 +182,7 @@ module ctrl_pipes
         late_ready_at[unit] = late_ready[unit];
         late_grant_at[unit] = -1;
         late_rl[unit] = round_lat(rec.ctl.d128);
+        if (unit == 1) plan_elem(rec.ctl, now);
         return;
       end
     endcase
@@ -176,6 +203,13 @@ module ctrl_pipes
           now - late_ready[unit]));
     late_grants++;
     late_grant_at[unit] = now;
+    if (unit == 1 && elem_announce_cycle >= 0) begin
+      check(now - late_ready[unit] < ELEM_LEAD_PAIRS, $sformatf(
+            "announced result of tag %0d granted %0d cycles after its request", rec.ctl.tag,
+            now - late_ready[unit]));
+      if (now > late_ready[unit]) elem_announce_late++;
+      if (now - late_ready[unit] > elem_announce_worst) elem_announce_worst = now - late_ready[unit];
+    end
     book(SLOT_ENTRY, now + 1, rec.id, rec.ctl.tag);
     book(SLOT_EXIT, now + 1 + rl, rec.id, rec.ctl.tag);
     rec.exit_cycle = now + 1 + rl;
@@ -190,6 +224,8 @@ module ctrl_pipes
     late_busy = '{default: 1'b0};
     late_req = '{default: 1'b0};
     borrow_left = 0;
+    elem_pass_at.delete();
+    elem_announce_cycle = -1;
     captured_mask = '0;
   endfunction
 
@@ -198,8 +234,10 @@ module ctrl_pipes
     o_res = '0;
     if (!i_rst_n) begin
       o_div_req = 1'b0;
+      o_elem_announce = 1'b0;
       o_elem_req = 1'b0;
       o_borrow_req = 1'b0;
+      elem_pass_req = 1'b0;
       return;
     end
 
@@ -219,13 +257,18 @@ module ctrl_pipes
     o_elem_req  = late_req[1];
     o_elem_d128 = late_rec[1].ctl.d128;
 
-    if (borrow_left == 0) begin
+    o_elem_announce = late_busy[1] && now == elem_announce_cycle;
+    elem_pass_req = late_busy[1] && elem_pass_at.size() > 0 && elem_pass_at[0] <= now;
+
+    // passes of no operation, which may wait, only while no elementary operation is in flight
+    if (borrow_left == 0 && !late_busy[1]) begin
       if (now == borrow_force_cycle) borrow_left = borrow_force_passes;
       else if (borrow_pct > 0 && $urandom_range(99) < borrow_pct)
         borrow_left = int'($urandom_range(3, 1));
       borrow_since = now;
     end
-    o_borrow_req = borrow_left > 0;
+    check(!(elem_pass_req && borrow_left > 0), "a stray borrow request beside an elementary pass");
+    o_borrow_req = borrow_left > 0 || elem_pass_req;
   endfunction
 
   function automatic void sample (int now);
@@ -248,9 +291,23 @@ module ctrl_pipes
       book(SLOT_MUL_IN, now + 1, BORROW_ID, '0);
       book(SLOT_MUL_OUT, now + 1 + MUL_LAT_D64, BORROW_ID, '0);
       borrow_grants++;
-      if (now - borrow_since > borrow_max_wait) borrow_max_wait = now - borrow_since;
-      borrow_left--;
-      borrow_since = now + 1;
+      if (elem_pass_req) begin
+        elem_passes++;
+        void'(elem_pass_at.pop_front());
+      end else begin
+        if (now - borrow_since > borrow_max_wait) borrow_max_wait = now - borrow_since;
+        borrow_left--;
+        borrow_since = now + 1;
+      end
+    end
+    if (elem_pass_req && !i_borrow_grant) begin
+      elem_pass_refused++;
+      check(1'b0, $sformatf("pass of tag %0d requested in cycle %0d and refused",
+                            late_rec[1].ctl.tag, elem_pass_at[0]));
+    end
+    if (o_elem_announce && !(i_flush_valid && tag_older(i_flush_tag, late_rec[1].ctl.tag))) begin
+      elem_announced++;
+      elem_announce_at = now;
     end
 
     // issue register
@@ -287,6 +344,10 @@ module ctrl_pipes
           if (late_req[unit]) late_flushed_requesting++;
           late_busy[unit] = 1'b0;
           late_req[unit]  = 1'b0;
+          if (unit == 1) begin
+            elem_pass_at.delete();
+            elem_announce_cycle = -1;
+          end
         end
       end
     end
@@ -307,9 +368,11 @@ module ctrl_pipes
     o_res = '0;
     o_div_req = 1'b0;
     o_div_d128 = 1'b0;
+    o_elem_announce = 1'b0;
     o_elem_req = 1'b0;
     o_elem_d128 = 1'b0;
     o_borrow_req = 1'b0;
+    elem_pass_req = 1'b0;
     forever begin
       @(posedge i_clk);
       #1;

@@ -14,6 +14,16 @@ package ctrl_tb_pkg;
   int late_min = 10;
   int late_max = 44;
   int late_latency[2] = '{-1, -1};
+  int elem_pass_pct = 70;
+
+  // elementary operations seen by the model: passes and announced results
+  int elem_passes;
+  int elem_pass_refused;
+  int elem_announced;
+  int elem_announce_at;
+  int elem_announce_late;
+  int elem_announce_worst;
+  int mul_beside_elem;
 
   // cycles of the last late result of each unit
   int late_ready_at[2];

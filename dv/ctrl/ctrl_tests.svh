@@ -354,6 +354,7 @@
     late_min = 10;
     late_max = 44;
     late_latency = '{-1, -1};
+    elem_pass_pct = 70;
     mix = base_mix();
   endfunction
 
@@ -625,7 +626,6 @@
     disp_idle_pct = 10;
     ld_max = 20;
     ld_stray_pct = 5;
-    borrow_pct = 8;
     for (int round = 0; round < 3; round++) begin
       cmt_delay = 1 + round;
       run_random(2500);
@@ -634,10 +634,12 @@
     flush_pct = 0;
     dump_registers();
     check(cov_trap > 0, "traps were taken");
-    check(borrow_grants > 0, "borrowed passes were granted");
+    check(elem_passes > 0, "borrowed passes were granted");
+    check(elem_announced > 0, "elementary results were announced");
     check(late_grants > 0, "divide and elementary results were granted");
-    $display("traps %0d, flushes %0d, borrowed passes %0d (longest wait %0d)", cov_trap, cov_flush,
-             borrow_grants, borrow_max_wait);
+    $display("traps %0d, flushes %0d, borrowed passes %0d, announced results %0d (%0d late, worst %0d)",
+             cov_trap, cov_flush, elem_passes, elem_announced, elem_announce_late,
+             elem_announce_worst);
   endtask
 
   // flush around the cycle a divide or elementary result finishes
@@ -785,6 +787,67 @@
     check(moved > 0, "a second late result was moved off the exit of the first");
     check(delayed > 0, "a late result beside the add stream waited for free round slots");
     $display("late pairs: %0d second grants moved, %0d grants delayed by adds", moved, delayed);
+    dump_registers();
+  endtask
+
+  // Multiplies and adds fill every array and round slot they can around an elementary operation,
+  // whose passes must be granted as requested and whose result on its announced slot.
+  task automatic test_elem_booking();
+    int passes_expected;
+    int passes_before;
+    int beside_before;
+    preload();
+    elem_pass_pct = 100;
+    passes_expected = 0;
+    foreach (ELEM_OPS[f]) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        for (int ahead = 0; ahead < 8; ahead++) begin
+          instr_t elem;
+          int announced_before;
+          string label;
+          label = $sformatf("opcode %0h d%0d after %0d multiplies", ELEM_OPS[f], wide != 0 ? 128 : 64,
+                            ahead);
+          late_latency[1] = (wide != 0 ? 57 : 38) + ahead % 3;
+          announced_before = elem_announced;
+          passes_before = elem_passes;
+          beside_before = mul_beside_elem;
+          for (int k = 0; k < ahead; k++) begin
+            add_new(mk_op(k % 2 != 0 ? OP_FMA : OP_MUL, k % 3 == 0 ? FMT_D128_DPD : FMT_D64_DPD,
+                          RM_TIES_EVEN, k % 8, (k + 1) % 8, (k + 2) % 8, 16 + k % 8));
+          end
+          elem = mk_op(ELEM_OPS[f], wide != 0 ? FMT_D128_DPD : FMT_D64_DPD, RM_TIES_EVEN, 1, 0, 0,
+                       12);
+          add_new(elem);
+          for (int k = 0; k < 48; k++) begin
+            add_new(mk_op(k % 4 == 3 ? OP_ADD : (k % 2 != 0 ? OP_FMA : OP_MUL),
+                          (k + ahead) % 3 == 0 ? FMT_D128_DPD : FMT_D64_DPD, RM_TIES_EVEN, k % 8,
+                          (k + 3) % 8, (k + 5) % 8, 24 + k % 8));
+          end
+          wait_drain();
+          passes_expected += $countones(elem_pass_mask(opcode_e'(ELEM_OPS[f]), wide != 0));
+          check(elem_passes - passes_before ==
+                $countones(elem_pass_mask(opcode_e'(ELEM_OPS[f]), wide != 0)), $sformatf(
+                "%s: %0d passes granted", label, elem_passes - passes_before));
+          check(elem_announced - announced_before == 1, $sformatf("%s: result announced once",
+                                                                    label));
+          check(late_grant_at[1] == late_ready_at[1] && elem_announce_at == late_ready_at[1] -
+                ELEM_LEAD, $sformatf(
+                "%s: announced in cycle %0d, requested in %0d, granted in %0d",
+                label,
+                elem_announce_at,
+                late_ready_at[1],
+                late_grant_at[1]
+                ));
+          check(mul_beside_elem - beside_before >= 16, $sformatf(
+                "%s: %0d multiplies issued beside it", label, mul_beside_elem - beside_before));
+        end
+      end
+    end
+    check(elem_pass_refused == 0 && elem_announce_late == 0, "every pass and result granted at once");
+    late_latency = '{-1, -1};
+    elem_pass_pct = 70;
+    $display("elementary booking: %0d passes of %0d granted as requested, %0d multiplies beside",
+             elem_passes, passes_expected, mul_beside_elem);
     dump_registers();
   endtask
 
@@ -1228,6 +1291,7 @@
       "random": test_random();
       "late_flush": test_late_flush();
       "late_pair": test_late_pair();
+      "elem_booking": test_elem_booking();
       "review_round_exit": test_review_round_exit();
       "review_fma_exit": test_review_fma_exit();
       "review_add_arrival": test_review_add_arrival();

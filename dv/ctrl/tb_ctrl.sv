@@ -89,6 +89,7 @@ module tb_ctrl;
   logic                    div_req;
   logic                    div_d128;
   logic                    div_grant;
+  logic                    elem_announce;
   logic                    elem_req;
   logic                    elem_d128;
   logic                    elem_grant;
@@ -139,6 +140,7 @@ module tb_ctrl;
       .i_div_req       (div_req),
       .i_div_d128      (div_d128),
       .o_div_grant     (div_grant),
+      .i_elem_announce (elem_announce),
       .i_elem_req      (elem_req),
       .i_elem_d128     (elem_d128),
       .o_elem_grant    (elem_grant),
@@ -224,6 +226,7 @@ module tb_ctrl;
       .o_div_req     (div_req),
       .o_div_d128    (div_d128),
       .i_div_grant   (div_grant),
+      .o_elem_announce(elem_announce),
       .o_elem_req    (elem_req),
       .o_elem_d128   (elem_d128),
       .i_elem_grant  (elem_grant),

@@ -2,7 +2,8 @@ module vdf_issue_formal
   import vdf_pkg::*;
 #(
     parameter int         ENV_WAIT   = 2,
-    parameter int         UNIT_WAIT  = PIPE_BASE + ELEM_LAT_D128,
+    // issue to the last request of an elementary operation, the decimal128 worst case in vdf_elem
+    parameter int         UNIT_WAIT  = PIPE_BASE + 63,
     parameter int         PASS_MAX   = 3,
     parameter int         HEAD_BOUND = UNIT_WAIT + RSV_HORIZON + 2
 ) (
@@ -31,6 +32,7 @@ module vdf_issue_formal
     input tag_t                    i_ld_tag,
     input logic                    i_div_req,
     input logic                    i_div_d128,
+    input logic                    i_elem_announce,
     input logic                    i_elem_req,
     input logic                    i_elem_d128,
     input logic                    i_borrow_req,
@@ -131,6 +133,7 @@ module vdf_issue_formal
       .i_div_req       (i_div_req),
       .i_div_d128      (i_div_d128),
       .o_div_grant     (div_grant),
+      .i_elem_announce (i_elem_announce),
       .i_elem_req      (i_elem_req),
       .i_elem_d128     (i_elem_d128),
       .o_elem_grant    (elem_grant),
@@ -162,6 +165,10 @@ module vdf_issue_formal
   logic                div_hold_r;
   logic                elem_hold_r;
   logic                borrow_hold_r;
+  logic                asked_r;
+  logic                announced_r;
+  logic [         4:0] announce_left_r;
+  logic                announce_live;
   logic                env_ok;
   logic                head_valid;
   logic                head_status;
@@ -271,6 +278,9 @@ module vdf_issue_formal
       div_hold_r <= 1'b0;
       elem_hold_r <= 1'b0;
       borrow_hold_r <= 1'b0;
+      asked_r <= 1'b0;
+      announced_r <= 1'b0;
+      announce_left_r <= '0;
     end else begin
       if (head_valid && !alloc_valid && !dut.head_flushed) begin
         head_wait_r <= head_wait_r + 1'b1;
@@ -301,8 +311,24 @@ module vdf_issue_formal
       div_hold_r <= i_div_req && !div_grant && !div_flushed;
       elem_hold_r <= i_elem_req && !elem_grant && !elem_flushed;
       borrow_hold_r <= i_borrow_req && !borrow_grant && !elem_flushed;
+      if (alloc_valid && dut.head_entry_r.pipe == PIPE_ELEM) begin
+        asked_r <= 1'b0;
+        announced_r <= 1'b0;
+      end else begin
+        asked_r <= asked_r || i_elem_req;
+        announced_r <= announced_r || i_elem_announce;
+      end
+      if (i_elem_announce && !elem_flushed) begin
+        announce_left_r <= 5'(ELEM_LEAD);
+      end else if (elem_flushed || i_elem_req) begin
+        announce_left_r <= '0;
+      end else if (announce_left_r != '0) begin
+        announce_left_r <= announce_left_r - 1'b1;
+      end
     end
   end
+
+  assign announce_live = announce_left_r != '0;
 
   // environment rules
   always_comb begin
@@ -335,11 +361,18 @@ module vdf_issue_formal
   assign env_legal = (!env_ok_r || !head_valid || env_ok) && !(head_valid && !env_ok &&
                                                               env_wait_r >= AGE_W'(ENV_WAIT));
 
-  // requests only for an operation in flight, held until granted, passes only before the result
+  // Requests only for an operation in flight, held until granted, passes only before the result.
+  // An announcement comes once, after the passes and before any request, and the request rises
+  // exactly ELEM_LEAD cycles after it.
   assign unit_legal = (!i_div_req || (div_busy && !div_flushed)) &&
                       (!i_elem_req || (elem_busy && !elem_flushed)) &&
                       (!i_borrow_req || (elem_busy && !elem_flushed && !i_elem_req &&
-                                         pass_count_r < 2'(PASS_MAX))) &&
+                                         pass_count_r < 2'(PASS_MAX) && !announced_r)) &&
+                      (!i_elem_announce || (elem_busy && !elem_flushed && !announced_r &&
+                                            !asked_r && !i_elem_req && !announce_live &&
+                                            !i_borrow_req && !borrow_hold_r)) &&
+                      (!(announce_left_r > 5'd1) || !i_elem_req) &&
+                      (!(announce_left_r == 5'd1) || i_elem_req || elem_flushed) &&
                       (!div_hold_r || i_div_req || div_flushed) &&
                       (!elem_hold_r || i_elem_req || elem_flushed) &&
                       (!borrow_hold_r || i_borrow_req || elem_flushed);
@@ -403,6 +436,8 @@ module vdf_issue_formal
   localparam int MUL_OUT_TOP = PIPE_BASE + MUL_LAT_D128 + 1;
   localparam int BORROW_OUT = 1 + MUL_LAT_D64;
   localparam int REFUSE_MAX = MUL_OUT_TOP - BORROW_OUT - 1;
+  localparam int PASS_IN_TOP = PIPE_BASE + ELEM_PASS_FIRST + 1 + ELEM_PASS_SLOTS;
+  localparam int PASS_OUT_TOP = PIPE_BASE + ELEM_PASS_FIRST + BORROW_OUT + ELEM_PASS_SLOTS;
   localparam int COUNT_MAX = HORIZON - RND_LAT_D64 - 1;
 
   logic [SINCE_W-1:0] since_issue_r;
@@ -455,7 +490,8 @@ module vdf_issue_formal
       late_since_r <= '0;
       refused_since_r <= '0;
     end else begin
-      late_since_r <= late_since_r + 2'(|dut.u_reserve.late_entry);
+      late_since_r <= late_since_r + 2'(|dut.u_reserve.late_entry) +
+          2'(|dut.u_reserve.lead_entry);
       if (borrow_refused && refused_since_r != '1) begin
         refused_since_r <= refused_since_r + 1'b1;
       end
@@ -476,9 +512,6 @@ module vdf_issue_formal
         (!dut.u_reserve.div_wait_r || (div_busy && div_hold_r &&
                                        dut.u_reserve.div_count_r != '0 &&
                                        int'(dut.u_reserve.div_count_r) <= COUNT_MAX)) &&
-        (!dut.u_reserve.elem_wait_r || (elem_busy && elem_hold_r &&
-                                        dut.u_reserve.elem_count_r != '0 &&
-                                        int'(dut.u_reserve.elem_count_r) <= COUNT_MAX)) &&
         (!div_open || div_hold_r || int'(div_wait_r) + 1 >= int'(since_issue_r)) &&
         (!borrow_hold_r || int'(since_issue_r) <= REFUSE_MAX + 1) &&
         (!elem_open || elem_hold_r ||
@@ -494,6 +527,25 @@ module vdf_issue_formal
           j + int'(since_issue_r) >= MUL_OUT_TOP) begin
         flight_legal = 1'b0;
       end
+      if (dut.u_reserve.pass_in_r[j] && j + int'(since_issue_r) >= PASS_IN_TOP) begin
+        flight_legal = 1'b0;
+      end
+      if (dut.u_reserve.pass_out_r[j] && j + int'(since_issue_r) >= PASS_OUT_TOP) begin
+        flight_legal = 1'b0;
+      end
+    end
+
+    // A waiting elementary result holds its request or has it announced, and an announced pair
+    // lies at most ELEM_LEAD_PAIRS - 1 cycles past the request.
+    if (dut.u_reserve.elem_wait_r && !(elem_busy && (elem_hold_r || announce_live) &&
+                                       dut.u_reserve.elem_count_r != '0 &&
+                                       int'(dut.u_reserve.elem_count_r) <= COUNT_MAX)) begin
+      flight_legal = 1'b0;
+    end
+    if (dut.u_reserve.elem_wait_r && announce_live &&
+        (int'(dut.u_reserve.elem_count_r) < int'(announce_left_r) ||
+         int'(dut.u_reserve.elem_count_r) >= int'(announce_left_r) + ELEM_LEAD_PAIRS)) begin
+      flight_legal = 1'b0;
     end
   end
 

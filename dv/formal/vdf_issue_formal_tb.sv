@@ -4,7 +4,7 @@ module vdf_issue_formal_tb;
 
   localparam int CYCLES = 20000;
   localparam int ENV_WAIT = 2;
-  localparam int UNIT_WAIT = 3;
+  localparam int UNIT_WAIT = ELEM_LEAD + 6;
   localparam int PASS_MAX = 3;
 
   logic               clk;
@@ -32,6 +32,7 @@ module vdf_issue_formal_tb;
   tag_t               ld_tag = '0;
   logic               div_req = 1'b0;
   logic               div_d128 = 1'b0;
+  logic               elem_announce = 1'b0;
   logic               elem_req = 1'b0;
   logic               elem_d128 = 1'b0;
   logic               borrow_req = 1'b0;
@@ -44,6 +45,7 @@ module vdf_issue_formal_tb;
   int                 flushes = 0;
   int                 late_grants = 0;
   int                 borrows = 0;
+  int                 announcements = 0;
   int                 max_age = 0;
   int                 max_head_wait = 0;
   logic               lazy = 1'b0;
@@ -78,6 +80,7 @@ module vdf_issue_formal_tb;
       .i_ld_tag        (ld_tag),
       .i_div_req       (div_req),
       .i_div_d128      (div_d128),
+      .i_elem_announce (elem_announce),
       .i_elem_req      (elem_req),
       .i_elem_d128     (elem_d128),
       .i_borrow_req    (borrow_req),
@@ -186,15 +189,25 @@ module vdf_issue_formal_tb;
                            (!lazy && $urandom_range(0, 3) == 0));
     borrow_req = 1'b0;
     elem_req = 1'b0;
+    elem_announce = 1'b0;
     if (elem_live) begin
-      if (u_formal.borrow_hold_r) begin
+      if (u_formal.announce_live) begin
+        elem_req = u_formal.announce_left_r == 5'd1;
+      end else if (u_formal.borrow_hold_r) begin
         borrow_req = 1'b1;
       end else if (u_formal.elem_hold_r || int'(u_formal.elem_wait_r) >= UNIT_WAIT - 1) begin
         elem_req = 1'b1;
-      end else if (u_formal.pass_count_r < 2'(PASS_MAX) && (lazy || $urandom_range(
+      end else if (!u_formal.announced_r && u_formal.pass_count_r < 2'(PASS_MAX) &&
+                   (lazy || $urandom_range(
               0, 2
           ) == 0)) begin
         borrow_req = 1'b1;
+      end else if (!u_formal.announced_r && !u_formal.asked_r &&
+                   int'(u_formal.elem_wait_r) + ELEM_LEAD + 1 < UNIT_WAIT &&
+                   $urandom_range(
+              0, 1
+          ) == 0) begin
+        elem_announce = 1'b1;
       end else begin
         elem_req = !lazy && $urandom_range(0, 3) == 0;
       end
@@ -210,6 +223,7 @@ module vdf_issue_formal_tb;
         op_valid = 1'b0;
         flush_valid = 1'b0;
         div_req = 1'b0;
+        elem_announce = 1'b0;
         elem_req = 1'b0;
         borrow_req = 1'b0;
         continue;
@@ -230,6 +244,7 @@ module vdf_issue_formal_tb;
       flushes += int'(flush_valid);
       late_grants += int'(u_formal.div_grant || u_formal.elem_grant);
       borrows += int'(u_formal.borrow_grant);
+      announcements += int'(elem_announce);
       if (u_formal.alloc_valid && int'(u_formal.age_r[0]) > max_age) begin
         max_age = int'(u_formal.age_r[0]);
       end
@@ -240,9 +255,11 @@ module vdf_issue_formal_tb;
     $display(
         "vdf_issue_formal_tb: %0d accepted, %0d issued, %0d flushes, %0d late grants, %0d borrows",
         accepted, issued, flushes, late_grants, borrows);
+    $display("vdf_issue_formal_tb: %0d announced elementary results", announcements);
     $display("vdf_issue_formal_tb: longest head wait %0d, oldest issue %0d cycles after dispatch",
              max_head_wait, max_age);
-    if (issued < CYCLES / 4 || flushes == 0 || late_grants == 0 || borrows == 0) begin
+    if (issued < CYCLES / 4 || flushes == 0 || late_grants == 0 || borrows == 0 ||
+        announcements == 0) begin
       $fatal(1, "vdf_issue_formal_tb: stimulus too thin");
     end
     $display("vdf_issue_formal_tb: PASS");
