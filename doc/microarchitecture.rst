@@ -187,13 +187,13 @@ The table books, for each future cycle up to ``RSV_HORIZON`` (21), the round ent
      - 0
      - 0
 
-A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can therefore wait until t+6 (a decimal64 multiply from t+3 on). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
+A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can therefore wait until t+6 (a decimal64 multiply is held back only from t+3 to t+5). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
 
 An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply at the IQ head, and a refused one stops multiplies from issuing until it is granted. At the top level no borrow request is refused.
 
 vdf_elem announces its result request 14 cycles ahead (``ELEM_LEAD``). The entry of the announced pair lies at least 15 cycles ahead and its exit at least 17, beyond every slot that issue books (entry at most 13 and exit at most 16 cycles ahead), so only a late booking of the divider can hold one of the three candidate pairs. That booking blocks at most two of them, because it blocks one entry and one exit. The announced pair is booked in the announcement cycle after any divider booking of the same cycle, and the request then finds its grant due in the cycle it rises or at most two cycles later.
 
-A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 12 and exit 15, and at most one other late or announced booking lies further out, so the pair is found at most 15 cycles ahead in decimal64 and 14 in decimal128. The wait is therefore at most 15 cycles for a decimal64 result and 14 for a decimal128 one, and one cycle more for an elementary result that the divider displaced in its first cycle. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair.
+A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 12 and exit 15, and at most one other late or announced booking lies further out, so the entry of the booked pair lies at most 16 cycles ahead in decimal64 and 15 in decimal128. The wait is therefore at most 15 cycles for a decimal64 result and 14 for a decimal128 one, and one cycle more for an elementary result that the divider displaced in its first cycle. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair.
 
 vdf_unpack
 ----------

@@ -838,7 +838,8 @@
                 late_ready_at[1],
                 late_grant_at[1]
                 ));
-          check(mul_beside_elem - beside_before >= 16, $sformatf(
+          // the 16-entry CB, which commits in order, lets about a dozen younger operations issue
+          check(mul_beside_elem - beside_before >= 10, $sformatf(
                 "%s: %0d multiplies issued beside it", label, mul_beside_elem - beside_before));
         end
       end

@@ -39,6 +39,7 @@ module tb_elem;
   tag_t  flush_tag;
   logic  in_valid;
   upk_t  upk;
+  logic  announce;
   logic  req;
   logic  req_d128;
   logic  grant;
@@ -58,6 +59,7 @@ module tb_elem;
       .i_flush_tag   (flush_tag),
       .i_valid       (in_valid),
       .i_upk         (upk),
+      .o_announce    (announce),
       .o_req         (req),
       .o_req_d128    (req_d128),
       .i_grant       (grant),
@@ -86,6 +88,7 @@ module tb_elem;
   int       nearest_total;
   int       nearest_correct;
   int       drains;
+  int       announced;
 
   task automatic step();
     @(negedge clk);
@@ -391,6 +394,7 @@ module tb_elem;
         drain_seen = 1'b1;
         if (flush_valid) drain_flush = 1'b1;
       end
+      if (announce) announced++;
       if (req && !grant) stalls++;
       if (borrow_req && !borrow_grant) stalls++;
       if (flush_valid) begin
@@ -475,6 +479,7 @@ module tb_elem;
     nearest_total = 0;
     nearest_correct = 0;
     drains = 0;
+    announced = 0;
     trace = $test$plusargs("trace");
     foreach (worst[i, j]) worst[i][j] = 0;
     rst_n = 1'b0;
@@ -513,6 +518,8 @@ module tb_elem;
     if (nearest_correct * 1000 < nearest_total * 999) fail("fewer than 99.9% correctly rounded");
     $display("measure: ln operations through the drain state %0d", drains);
     if (drains < 4) fail("fewer than four drain cases ran");
+    $display("measure: announced results %0d", announced);
+    if (announced == 0) fail("no result was announced");
     if (passed == 0) fail("nothing ran");
     $display("tb_elem: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
