@@ -208,7 +208,9 @@ module ctrl_pipes
             "announced result of tag %0d granted %0d cycles after its request", rec.ctl.tag,
             now - late_ready[unit]));
       if (now > late_ready[unit]) elem_announce_late++;
-      if (now - late_ready[unit] > elem_announce_worst) elem_announce_worst = now - late_ready[unit];
+      if (now - late_ready[unit] > elem_announce_worst) begin
+        elem_announce_worst = now - late_ready[unit];
+      end
     end
     book(SLOT_ENTRY, now + 1, rec.id, rec.ctl.tag);
     book(SLOT_EXIT, now + 1 + rl, rec.id, rec.ctl.tag);

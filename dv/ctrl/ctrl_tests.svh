@@ -637,9 +637,9 @@
     check(elem_passes > 0, "borrowed passes were granted");
     check(elem_announced > 0, "elementary results were announced");
     check(late_grants > 0, "divide and elementary results were granted");
-    $display("traps %0d, flushes %0d, borrowed passes %0d, announced results %0d (%0d late, worst %0d)",
-             cov_trap, cov_flush, elem_passes, elem_announced, elem_announce_late,
-             elem_announce_worst);
+    $display("traps %0d, flushes %0d, borrowed passes %0d", cov_trap, cov_flush, elem_passes);
+    $display("announced results %0d, %0d granted late, the latest %0d cycles after the request",
+             elem_announced, elem_announce_late, elem_announce_worst);
   endtask
 
   // flush around the cycle a divide or elementary result finishes
@@ -805,8 +805,8 @@
           instr_t elem;
           int announced_before;
           string label;
-          label = $sformatf("opcode %0h d%0d after %0d multiplies", ELEM_OPS[f], wide != 0 ? 128 : 64,
-                            ahead);
+          label = $sformatf("opcode %0h d%0d after %0d multiplies", ELEM_OPS[f],
+                            wide != 0 ? 128 : 64, ahead);
           late_latency[1] = (wide != 0 ? 57 : 38) + ahead % 3;
           announced_before = elem_announced;
           passes_before = elem_passes;
@@ -844,7 +844,8 @@
         end
       end
     end
-    check(elem_pass_refused == 0 && elem_announce_late == 0, "every pass and result granted at once");
+    check(elem_pass_refused == 0 && elem_announce_late == 0,
+          "every pass and result granted at once");
     late_latency = '{-1, -1};
     elem_pass_pct = 70;
     $display("elementary booking: %0d passes of %0d granted as requested, %0d multiplies beside",
