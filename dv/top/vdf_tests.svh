@@ -1147,5 +1147,6 @@ class vdf_tests;
   `include "vdf_tests_div.svh"
   `include "vdf_tests_cvt.svh"
   `include "vdf_tests_elem.svh"
+  `include "vdf_tests_worst.svh"
 
 endclass

@@ -9,6 +9,7 @@
       "elem_flush_sweep": test_elem_flush_sweep();
       "elem_latency": test_elem_latency();
       "elem_contention": test_elem_contention();
+      "elem_worst": test_elem_worst();
       "late_pair": test_elem_late_pair();
       "accuracy": test_elem_accuracy();
       default: found = 1'b0;
