@@ -13,16 +13,16 @@
   localparam int WORST_PLACED_OFFSETS = 20;
   localparam int WORST_LEAD = 12;
 
-  // o_req after i_valid with every pass granted at once, from the sequencing table
+  // o_req after i_valid when every pass is granted as it is requested
   localparam int WORST_REQUEST_D64[5] = '{37, 26, 37, 42, 42};
   localparam int WORST_REQUEST_D128[5] = '{56, 44, 56, 60, 60};
 
-  // A refused borrow request is granted at most four cycles later, and the first request comes
-  // two cycles after i_valid (three for exp, after its exponent estimate).
+  // The placement assumes passes that wait four cycles for the array and a first request two
+  // cycles after i_valid (three for exp, after its exponent estimate).
   localparam int WORST_PASS_WAIT = 4;
 
   // Issue cycles of the placed traffic relative to the cycle of o_req. Ten decimal64 FMAs book
-  // the round entries and exits of the ten cycles from o_req on. Decimal128 multiplies reach two
+  // the round entries and exits of the ten cycles from o_req on. Decimal128 multiplies reach three
   // cycles further, and the add at -6 books the pair of the request cycle itself.
   localparam int WORST_FMA_FILL[10] = '{-10, -9, -8, -7, -6, -5, -4, -3, -2, -1};
   localparam int WORST_MUL_FILL[7] = '{-11, -9, -7, -6, -5, -3, -1};
@@ -164,7 +164,7 @@
     int request_seen;
     int wait_cycles;
 
-    // o_req after dispatch: issue, unpack, the sequencing table and the longest pass wait
+    // o_req after dispatch: issue, unpack, the schedule and the longest pass wait
     ready = PIPE_BASE + 1 + request + (func == 1 ? 0 : WORST_PASS_WAIT);
     worst_at.delete();
     worst_queued.delete();
@@ -190,8 +190,8 @@
       if (pattern < WORST_STREAMS) begin
         while (core.upcoming.size() < 4) core.push(worst_stream(pattern, stream_n++));
       end else begin
-        // Decimal128 multiplies issued three cycles and one cycle before the first borrow
-        // request hold its array input and exit for four cycles. The rest lands before o_req.
+        // Decimal128 multiplies aimed at three cycles and one cycle before the first borrow
+        // request take the array cycles its passes want. The rest lands before o_req.
         if (!placed && target.accepted) begin
           placed   = 1'b1;
           dispatch = target.accept_cycle;
