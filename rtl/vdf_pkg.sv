@@ -66,14 +66,13 @@ package vdf_pkg;
   localparam int PIPE_BASE = ISSUE_LAT + UNPACK_LAT;
 
   // Borrowed passes of vdf_elem are granted 2 to 4 cycles after its i_valid, and its result
-  // request is announced ELEM_LEAD cycles ahead, past every round exit that issue can book, so
-  // that only a late booking of the divider can hold the announced pair.
+  // request is announced ELEM_LEAD cycles ahead, so that its round pair lies past every entry and
+  // exit that issue or a late booking of the divider can hold.
   localparam int ELEM_PASS_FIRST = 2;
   localparam int ELEM_PASS_SLOTS = 3;
   localparam int RSV_ISSUE_REACH = PIPE_BASE + MUL_LAT_D128 + RND_LAT_D128;
   localparam int ELEM_LEAD = RSV_ISSUE_REACH - RND_LAT_D64;
-  localparam int ELEM_LEAD_PAIRS = 3;
-  localparam int RSV_HORIZON = ELEM_LEAD + ELEM_LEAD_PAIRS + RND_LAT_D128 + 1;
+  localparam int RSV_HORIZON = ELEM_LEAD + RND_LAT_D128 + 2;
 
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [REG_W-1:0] reg_t;
@@ -159,11 +158,11 @@ package vdf_pkg;
   } kind_e;
 
   typedef enum logic [2:0] {
-    PIPE_ADD = 3'd0,
-    PIPE_MUL = 3'd1,
-    PIPE_DIV = 3'd2,
+    PIPE_ADD  = 3'd0,
+    PIPE_MUL  = 3'd1,
+    PIPE_DIV  = 3'd2,
     PIPE_ELEM = 3'd3,
-    PIPE_CVT = 3'd4
+    PIPE_CVT  = 3'd4
   } pipe_e;
 
   // flag bit positions, also the status register flag and enable order
@@ -238,19 +237,19 @@ package vdf_pkg;
 
   // decoded operand
   typedef struct packed {
-    logic sign;
-    cls_e cls;
-    exp_t exp;
+    logic  sign;
+    cls_e  cls;
+    exp_t  exp;
     coef_t coef;
-    logic noncanon;
+    logic  noncanon;
   } dec_t;
 
   // vdf_unpack output
   typedef struct packed {
-    ctl_t ctl;
-    dec_t a;
-    dec_t b;
-    dec_t c;
+    ctl_t  ctl;
+    dec_t  a;
+    dec_t  b;
+    dec_t  c;
     data_t raw_a;
     data_t raw_b;
   } upk_t;
@@ -284,8 +283,8 @@ package vdf_pkg;
 
   // borrowed multiplier pass, an exact 34-by-17-digit product
   typedef struct packed {
-    tag_t tag;
-    coef_t a;
+    tag_t   tag;
+    coef_t  a;
     mul_b_t b;
   } pass_t;
 
@@ -304,21 +303,21 @@ package vdf_pkg;
 
   // scoreboard answer for one source
   typedef struct packed {
-    logic hit;
-    logic done;
-    tag_t tag;
-    logic wide;
+    logic  hit;
+    logic  done;
+    tag_t  tag;
+    logic  wide;
     data_t data;
   } sb_t;
 
   // LSQ head entry offered to commit
   typedef struct packed {
-    logic valid;
-    tag_t tag;
-    logic store;
-    logic wide;
-    logic done;
-    reg_t register_index;
+    logic  valid;
+    tag_t  tag;
+    logic  store;
+    logic  wide;
+    logic  done;
+    reg_t  register_index;
     data_t data;
   } lsq_head_t;
 
@@ -392,7 +391,7 @@ package vdf_pkg;
   // result format: the format field, or the side named by a conversion opcode
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic op_d128(opcode_e op, logic [FMT_W-1:0] fmt);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     case (op)
       OP_CVT_D64DPD, OP_CVT_D64BID: op_d128 = 1'b0;
       // to-integer takes the integer from the last stage of the decimal128 BID encoder
@@ -414,7 +413,7 @@ package vdf_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic op_bid(opcode_e op, logic [FMT_W-1:0] fmt);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     case (op)
       OP_CVT_D64DPD, OP_CVT_D128DPD: op_bid = 1'b0;
       OP_CVT_D64BID, OP_CVT_D128BID: op_bid = 1'b1;

@@ -271,38 +271,22 @@ module vdf_reserve
     end
   end
 
-  // An announced elementary result takes the first free pair from ELEM_LEAD cycles ahead. Issue
-  // cannot reach these slots, and only a divider booking, this cycle's included, can hold them.
-  logic                              announce;
-  logic        [        HORIZON-1:0] entry_taken;
-  logic        [        HORIZON-1:0] exit_taken;
-  logic        [ELEM_LEAD_PAIRS-1:0] lead_free;
-  logic                              lead_found;
-  int unsigned                       lead_pick;
+  // An announced elementary result books the pair ELEM_LEAD cycles ahead. Issue cannot reach it,
+  // and a divider booking made in this cycle or earlier ends one cycle short of it.
+  logic announce;
+  logic lead_free;
 
   assign announce = i_elem_announce && !elem_flushed;
-  assign entry_taken = entry_r | late_entry;
-  assign exit_taken = exit_r | late_exit;
+  assign lead_free = !(entry_r[LEAD_ENTRY] || late_entry[LEAD_ENTRY]) &&
+      !(i_elem_d128 ? exit_r[LEAD_ENTRY+RND_LAT_D128] || late_exit[LEAD_ENTRY+RND_LAT_D128] :
+                      exit_r[LEAD_ENTRY+RND_LAT_D64] || late_exit[LEAD_ENTRY+RND_LAT_D64]);
 
   always_comb begin
-    for (int d = 0; d < ELEM_LEAD_PAIRS; d++) begin
-      lead_free[d] = !entry_taken[LEAD_ENTRY+d] &&
-          !(i_elem_d128 ? exit_taken[LEAD_ENTRY+d+RND_LAT_D128] :
-                          exit_taken[LEAD_ENTRY+d+RND_LAT_D64]);
-    end
-    lead_found = 1'b0;
-    lead_pick  = 0;
-    for (int d = ELEM_LEAD_PAIRS - 1; d >= 0; d--) begin
-      if (lead_free[d]) begin
-        lead_found = 1'b1;
-        lead_pick  = d;
-      end
-    end
     lead_entry = '0;
     lead_exit  = '0;
-    if (announce && lead_found) begin
-      lead_entry[LEAD_ENTRY+lead_pick] = 1'b1;
-      lead_exit[LEAD_ENTRY+lead_pick+(i_elem_d128?RND_LAT_D128 : RND_LAT_D64)] = 1'b1;
+    if (announce) begin
+      lead_entry[LEAD_ENTRY] = 1'b1;
+      lead_exit[LEAD_ENTRY+(i_elem_d128?RND_LAT_D128 : RND_LAT_D64)] = 1'b1;
     end
   end
 
@@ -342,9 +326,9 @@ module vdf_reserve
       if (elem_wait_r) begin
         elem_wait_r  <= !elem_due && !elem_flushed;
         elem_count_r <= elem_count_r - 1'b1;
-      end else if (announce && lead_found) begin
+      end else if (announce) begin
         elem_wait_r  <= 1'b1;
-        elem_count_r <= COUNT_W'(ELEM_LEAD + lead_pick);
+        elem_count_r <= COUNT_W'(ELEM_LEAD);
       end else if (elem_new && !late_now && late_found) begin
         elem_wait_r  <= !elem_flushed;
         elem_count_r <= COUNT_W'(late_slot - 1);
@@ -434,12 +418,12 @@ module vdf_reserve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue_mul_out & pass_out_r) == '0 && (issue_pass_out & (mul_out_r | borrow_mul_out)) == '0);
 
-  // an announcement comes before the request, and always finds a pair
+  // an announcement comes before the request, and its pair is free
   a_announce_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_elem_announce |-> elem_busy_r && !elem_wait_r && !i_elem_req);
   a_announce_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) announce |-> lead_found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) announce |-> lead_free);
 
   // issue only into free slots and never beside a fallback booking
   a_issue_free :

@@ -204,7 +204,7 @@ module ctrl_pipes
     late_grants++;
     late_grant_at[unit] = now;
     if (unit == 1 && elem_announce_cycle >= 0) begin
-      check(now - late_ready[unit] < ELEM_LEAD_PAIRS, $sformatf(
+      check(now == late_ready[unit], $sformatf(
             "announced result of tag %0d granted %0d cycles after its request", rec.ctl.tag,
             now - late_ready[unit]));
       if (now > late_ready[unit]) elem_announce_late++;

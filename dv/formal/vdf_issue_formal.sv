@@ -536,15 +536,14 @@ module vdf_issue_formal
     end
 
     // A waiting elementary result holds its request or has it announced, and an announced pair
-    // lies at most ELEM_LEAD_PAIRS - 1 cycles past the request.
+    // lies on the cycle of the request.
     if (dut.u_reserve.elem_wait_r && !(elem_busy && (elem_hold_r || announce_live) &&
                                        dut.u_reserve.elem_count_r != '0 &&
                                        int'(dut.u_reserve.elem_count_r) <= COUNT_MAX)) begin
       flight_legal = 1'b0;
     end
     if (dut.u_reserve.elem_wait_r && announce_live &&
-        (int'(dut.u_reserve.elem_count_r) < int'(announce_left_r) ||
-         int'(dut.u_reserve.elem_count_r) >= int'(announce_left_r) + ELEM_LEAD_PAIRS)) begin
+        int'(dut.u_reserve.elem_count_r) != int'(announce_left_r)) begin
       flight_legal = 1'b0;
     end
   end
