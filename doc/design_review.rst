@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second reading of the plan added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and the last eight rows come from that review. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
+The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second reading of the plan added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so was the booking of elementary passes and results. The eight rows before the last six come from the first of these reviews, and the last six from the second. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -63,10 +63,10 @@ The architecture was reviewed before design work against the requirements alone,
      - high
      - The interface manual requires the core to offer the younger lane only when the older lane is ready, and a top-level assertion checks it.
      - ``ctrl_review_lsq_full`` and ``top_lsqorder`` (full-LSQ dispatch order)
-   * - Decimal64 exp, ln and 10^x issued among a decimal64 FMA stream wait for their borrowed passes behind the booked array cycles, and their result waits behind the round slots booked after ``o_req``, so exp(5.0) can take 50 cycles in vdf_elem and ln(2.5) 55, against 48.
+   * - Decimal64 exp, ln and 10^x issued among a decimal64 FMA stream wait for their borrowed passes behind the booked array cycles, and their result waits behind the round slots booked after ``o_req``. With decimal128 multiplies placed just before each borrow request and just before ``o_req``, exp and 10^x take 55 cycles in vdf_elem and ln and log10 60, against 48.
      - high
-     - Not fixed. The fix books the first borrowed pass at issue and has vdf_elem announce its ready cycle ahead of ``o_req``, so that issue books the exact round slot, which changes the late-result booking of vdf_issue. The miss is listed in the known issues with the bound of the booking rules.
-     - ``top_elem_contention`` (every function and format inside a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, worst cycles in vdf_elem against 48 and 100)
+     - vdf_issue books every pass cycle that the function and format can use when the elementary operation issues, and vdf_elem announces its request 14 cycles ahead, so that the round pair is booked beyond the reach of every other booking. Passes and the announced result never wait.
+     - ``top_elem_worst`` (placed multiplies and adds swept over every alignment, 55 and 60 cycles before the fix, 38 and 43 after), ``top_elem_contention``, ``ctrl_elem_booking``, and the bound assertions of vdf_elem and vdf_top
    * - The carry-save E step sums six digit vectors per position (up to 50), and one transfer of the tens would leave a position value up to 14, outside one BCD digit and one carry bit.
      - medium
      - The RTL folds the tens of each column into the next position and then splits that sum (0 to 14) again into a digit and a carry bit, so the stored form holds. The manual states both folds.
@@ -95,3 +95,27 @@ The architecture was reviewed before design work against the requirements alone,
      - low
      - The generated c1 table keeps W[2] below 10.0 (c1 = 1 for m in [1.0, 1.1)), where the selection gives at most 9. The manual states the bound.
      - ``unit_elem`` and ``make accuracy``
+   * - An announced pair searched among three candidates, but a divider booking made by the announcement cycle ends at entry 14 and exit 16, so the second and third candidates were never used and their logic could not be covered.
+     - low
+     - The announced pair is booked at exactly 15 cycles ahead, with an assertion that it is free, and the manual gives the argument.
+     - ``top_elem_worst``, ``ctrl_elem_booking`` and ``make formal`` (the vdf_issue proofs with the announcement in their environment)
+   * - The late-path wait of an elementary result was given as 15 and 14 cycles in one manual and 16 and 15 in the other, and the late-path cases were not named.
+     - low
+     - The bound is given once as 15 and 14 cycles, and the interface manual names the special arguments and decimal128 exp below 10^-20.
+     - ``top_elem_specials`` and ``top_late_pair``
+   * - A flush that covers the elementary operation between its announcement and its request, or in the cycle before the announcement, had no stated outcome for the booked pair or the announcement register, nor did a release and a new booking in one cycle.
+     - low
+     - The manual states that a covering flush from the announcement to the grant releases the pair, that the flush clears the announcement and request registers, and that a booking made in the release cycle never takes the released pair.
+     - ``top_elem_flush_sweep`` (a flush in every cycle of an elementary operation) and the slot assertions of vdf_reserve
+   * - A decimal128 BID operation with three sources spends three cycles in issue, and booking from its first issue cycle would reach entry 15, the announced pair.
+     - low
+     - Bookings are made in the last issue cycle, which the manual states, so issue bookings reach at most entry 13 and exit 16.
+     - ``ctrl_bid128`` and ``top_elem_worst``
+   * - ``o_announce`` carries no format, while the announced exit depends on the round latency of the format.
+     - low
+     - ``o_req_d128`` holds the operation's format from ``i_valid`` on, and the manual says that vdf_issue reads it with the announcement.
+     - ``top_elem_worst`` (both formats)
+   * - The sequencing table gave the first-factor product as the last product of ln, while the k ln10 products come later.
+     - low
+     - The table gives the first-factor product and the last product separately.
+     - ``top_elem_latency``

@@ -557,7 +557,7 @@ Latencies count from the cycle in which the core transfers the operation to the 
 
 Conversions take the figure of their result format, and conversions to an integer take the decimal128 figure whatever their format. A decimal128 BID operation with n register sources adds n-1 cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 15 cycles in decimal64 and 14 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
-An elementary operation books the multiplier cycles of its borrowed passes when it issues, and the round slot of its result 14 cycles before it asks for it, so its passes never wait and its result waits at most two cycles, and then only behind a divide result. A special argument asks too early for this and waits for a free round slot like a divide result. Under any traffic an elementary operation takes at most these cycles in vdf_elem.
+An elementary operation books the multiplier cycles of its borrowed passes when it issues, and the round slot of its result 14 cycles before it asks for it, so neither its passes nor its result wait. A special argument, and exp of a decimal128 argument below 10^-20 in magnitude, ask too early for this and wait for a free round slot like a divide result. Under any traffic an elementary operation takes at most these cycles in vdf_elem.
 
 .. list-table::
    :header-rows: 1
@@ -566,13 +566,13 @@ An elementary operation books the multiplier cycles of its borrowed passes when 
      - Decimal64
      - Decimal128
    * - exp, 10^x
-     - 40
-     - 59
+     - 38
+     - 57
    * - ln, log10
-     - 45
-     - 63
+     - 43
+     - 61
 
-Without a divide in flight each figure is two cycles lower. A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles (a decimal64 multiply up to three) for the multiplier cycles booked for the passes, and a multiply or add can find the announced round slot taken and wait for another, as behind any other booking.
+A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles (a decimal64 multiply up to three) for the multiplier cycles booked for the passes, and a multiply or add can find the announced round slot taken and wait for another, as behind any other booking.
 
 Throughput
 ----------

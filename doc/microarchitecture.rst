@@ -165,7 +165,7 @@ The table books, for each future cycle up to ``RSV_HORIZON`` (21), the round ent
    * - elementary
      - pass rows: array input t+6+i and multiplier exit t+14+i for each pass slot i of its function and format, with one operation in flight
    * - announced result (``o_announce`` in cycle a)
-     - entry a+15+k and exit a+15+k+RL, for the smallest k in 0 to 2 with both free
+     - entry a+15 and exit a+15+RL
    * - late result (divide, or elementary without announcement)
      - entry c+1 and exit c+1+RL for a grant in cycle c
    * - borrowed pass
@@ -191,9 +191,11 @@ A multiply issues only when its array input and multiplier exit are free in both
 
 An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply at the IQ head, and a refused one stops multiplies from issuing until it is granted. At the top level no borrow request is refused.
 
-vdf_elem announces its result request 14 cycles ahead (``ELEM_LEAD``). The entry of the announced pair lies at least 15 cycles ahead and its exit at least 17, beyond every slot that issue books (entry at most 13 and exit at most 16 cycles ahead), so only a late booking of the divider can hold one of the three candidate pairs. That booking blocks at most two of them, because it blocks one entry and one exit. The announced pair is booked in the announcement cycle after any divider booking of the same cycle, and the request then finds its grant due in the cycle it rises or at most two cycles later.
+All bookings of an operation are made in its issue cycle, which for a decimal128 BID operation is the last of its issue cycles, so issue bookings reach at most entry 13 and exit 16 cycles ahead.
 
-A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 12 and exit 15, and at most one other late or announced booking lies further out, so the entry of the booked pair lies at most 16 cycles ahead in decimal64 and 15 in decimal128. The wait is therefore at most 15 cycles for a decimal64 result and 14 for a decimal128 one, and one cycle more for an elementary result that the divider displaced in its first cycle. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair.
+vdf_elem announces its result request 14 cycles ahead (``ELEM_LEAD``) on ``o_announce``, with the format on ``o_req_d128``, which holds the operation's format from ``i_valid`` on. vdf_issue books the pair in the announcement cycle, from the unregistered announcement. Its entry lies 15 cycles ahead and its exit at least 17, beyond every slot that issue books in that cycle or has booked before. A late booking of the divider made in the same cycle or earlier finds a free pair no further than entry 14 and exit 16, because only issue bookings lie beyond its own request, and the elementary unit has no second operation that could have booked further out. The announced pair is therefore always free, which an assertion checks, and the request finds its grant due in the cycle it rises. A covering flush from the announcement to the grant releases the pair, and the announcement and request registers of vdf_elem are cleared by the flush as well as gated by it.
+
+A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 12 and exit 15, and at most one other late or announced booking lies further out, so the wait is at most 15 cycles for a decimal64 result and 14 for a decimal128 one. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair. The release only clears the pair of the flushed result, and a booking made in the same cycle never uses it, because it saw the pair taken.
 
 vdf_unpack
 ----------
