@@ -73,7 +73,8 @@ formal: | $(BUILD)
 FORMAL_SIM := $(VERILATOR) --binary --assert --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
 formal-sim: | $(BUILD)
 	$(FORMAL_SIM) --top-module vdf_retire_formal_tb -Mdir $(BUILD)/formal/sim_retire -o tb \
-	  rtl/vdf_pkg.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv dv/formal/vdf_retire_formal_tb.sv
+	  rtl/vdf_pkg.sv rtl/vdf_regfile_slice.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv \
+	  dv/formal/vdf_retire_formal_tb.sv
 	$(BUILD)/formal/sim_retire/tb
 	$(FORMAL_SIM) --top-module vdf_issue_formal_tb -Mdir $(BUILD)/formal/sim_issue -o tb \
 	  rtl/vdf_pkg.sv rtl/vdf_operand_select.sv rtl/vdf_reserve.sv rtl/vdf_issue.sv dv/formal/vdf_issue_formal.sv \

@@ -1289,7 +1289,7 @@ vdf_retire
 
 The CB holds every issued operation in program order from issue to commit. Its depth is the parameter ``CB_ENTRIES``. ``o_cb_room`` is registered. A result from vdf_round sets its entry done, unless the entry is removed by a flush in the same cycle.
 
-The register file ``vdf_regfile`` is 32 registers of 128-bit flops with three operand read ports, two store read ports and two write ports. When both write ports name one register, port 1 (the younger commit) wins.
+The register file ``vdf_regfile`` is 32 registers of 128-bit flops with three operand read ports, two store read ports and two write ports. When both write ports name one register, port 1 (the younger commit) wins. It is built from four 32-bit slices (``vdf_regfile_slice``) with the same ports, each a layout partition, in which the write ports end at the flops and the read ports are multiplexers from them. The rest of vdf_retire is laid out as ``vdf_retire_glue``.
 
 Each commit lane is matched to the oldest uncommitted CB entry or the oldest uncommitted LSQ entry (``i_lsq_head``). Lane 1 is matched against what lane 0 left. A CB commit writes its destination and ORs its flags into the status register, a status write replaces the status register, and a trapping entry writes nothing, records its cause and tag in the status register and raises ``o_trap_valid`` in the next cycle. An LSQ load commit writes its data, and an LSQ store commit reads its register for the LSQ (``o_lsq_store_data``). The store in lane 1 takes lane 0's same-cycle write when it names the same register, and the store in lane 0 reads the register file as it was. A flush removes every younger CB entry.
 

@@ -17,39 +17,45 @@ module vdf_regfile
     output data_t [NUM_CMT-1:0] o_st_data
 );
 
-  data_t registers_r[NUM_REGS];
+  // Every slice is one layout partition, and the layout builds it with its default width, which
+  // must stay equal to SLICE_W.
+  localparam int NUM_SLICES = 4;
+  localparam int SLICE_W = DATA_W / NUM_SLICES;
 
-  // the younger port is applied last so that it wins a shared address
-  always_ff @(posedge i_clk) begin
-    for (int r = 0; r < NUM_REGS; r++) begin
-      for (int w = 0; w < NUM_CMT; w++) begin
-        if (i_wr_en[w] && i_wr_addr[w] == reg_t'(r)) begin
-          registers_r[r] <= i_wr_data[w];
-        end
-      end
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    logic [NUM_CMT-1:0][SLICE_W-1:0] wr_data;
+    logic [NUM_SRC-1:0][SLICE_W-1:0] rd_data;
+    logic [NUM_CMT-1:0][SLICE_W-1:0] st_data;
+
+    for (genvar w = 0; w < NUM_CMT; w++) begin : g_write
+      assign wr_data[w] = i_wr_data[w][s*SLICE_W+:SLICE_W];
+      assign o_st_data[w][s*SLICE_W+:SLICE_W] = st_data[w];
     end
-  end
 
-  for (genvar k = 0; k < NUM_SRC; k++) begin : g_rd
-    assign o_rd_data[k] = registers_r[i_rd_addr[k]];
-  end
+    for (genvar k = 0; k < NUM_SRC; k++) begin : g_read
+      assign o_rd_data[k][s*SLICE_W+:SLICE_W] = rd_data[k];
+    end
 
-  for (genvar k = 0; k < NUM_CMT; k++) begin : g_st
-    assign o_st_data[k] = registers_r[i_st_addr[k]];
+    vdf_regfile_slice #(
+        .WIDTH(SLICE_W)
+    ) u_slice (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(wr_data),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(rd_data),
+        .i_st_addr(i_st_addr),
+        .o_st_data(st_data)
+    );
   end
 
 `ifndef SYNTHESIS
-  logic older_alone;
-
-  assign older_alone = i_wr_en[0] && !(i_wr_en[1] && i_wr_addr[1] == i_wr_addr[0]);
-
-  default clocking @(posedge i_clk);
-  endclocking
-
-  a_younger_write :
-  assert property (i_wr_en[1] |=> registers_r[$past(i_wr_addr[1])] == $past(i_wr_data[1]));
-  a_older_write :
-  assert property (older_alone |=> registers_r[$past(i_wr_addr[0])] == $past(i_wr_data[0]));
+  initial begin
+    if (DATA_W % NUM_SLICES != 0) begin
+      $error("the register width must divide into %0d slices", NUM_SLICES);
+    end
+  end
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ rtl/vdf_dpd_encode.sv
 rtl/vdf_bcd_to_bin.sv
 rtl/vdf_round_int.sv
 rtl/vdf_round.sv
+rtl/vdf_regfile_slice.sv
 rtl/vdf_regfile.sv
 rtl/vdf_retire.sv
 rtl/vdf_lsq.sv
