@@ -109,7 +109,7 @@ synth-%: | $(BUILD)
 	mkdir -p $(BUILD)/synth/$*
 	cd $(BUILD)/synth/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_BLACKBOXES="$(VDF_BLACKBOXES)" \
-	  WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
+	  VDF_GLUE=$(VDF_GLUE) WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
 	$(if $(VDF_BLACKBOXES),perl -0pi -e 's/(\n\s*vdf_\w+) #\((?:[^()]|\([^()]*\))*\)/$$1/g' $(call SYNTH_NETLIST,$*), \
 	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
 
@@ -132,15 +132,28 @@ pnr-%: | $(BUILD)
 	  NUM_CORES=$(NPROC) route $(call PNR_LOG,$*) > $(BUILD)/pnr/$*/flow.log 2>&1
 	$(MAKE) pnr-timing-$*
 
-# the logic of vdf_top alone, moved out from between the units with the wires it touches as ports
-GLUE_RTL = $(BUILD)/pnr/vdf_glue/vdf_glue.v
-pnr-vdf_glue: VDF_GLUE = $(GLUE_RTL)
-pnr-vdf_glue: $(GLUE_RTL)
-$(GLUE_RTL): $(RTL) | $(BUILD)
+# The logic of a unit between its partitions is moved out, with the wires it touches as ports, and built by
+# make synth-<unit>_glue and make pnr-<unit>_glue; vdf_glue is that of vdf_top, whose partitions are its units.
+# splitnets keeps a wire driven in parts, one of them a port of the unit, from becoming a port of the glue, and
+# bwmuxmap lowers the bit-wise multiplexers of the memories, which the flow's reader does not know.
+GLUE_PARTS_vdf_top = $(SYNTH_UNITS)
+GLUE_PARTS_vdf_unpack = vdf_unpack_convert vdf_unpack_lane
+GLUE_PARTS_vdf_mul = vdf_mul_sum
+GLUE_PARTS_vdf_retire = vdf_regfile_slice
+GLUE_PARTS_vdf_elem ?=
+GLUES := vdf_glue $(addsuffix _glue,vdf_unpack vdf_mul vdf_retire vdf_elem)
+
+$(addprefix pnr-,$(GLUES)): pnr-%: $(BUILD)/glue/%.v
+$(addprefix synth-,$(GLUES)): synth-%: $(BUILD)/glue/%.v
+$(addprefix pnr-,$(GLUES)) $(addprefix synth-,$(GLUES)): VDF_GLUE = $(BUILD)/glue/$(lastword $(subst -, ,$@)).v
+$(BUILD)/glue/%.v: GLUE_UNIT = $(if $(filter vdf_glue,$*),vdf_top,$(*:_glue=))
+$(BUILD)/glue/%.v: $(RTL) | $(BUILD)
 	mkdir -p $(@D)
-	yosys -q -l $(@D)/glue.log -p "read_slang -f $(RTL_F) --top vdf_top $(addprefix --blackboxed-module ,$(SYNTH_UNITS)); \
-	  hierarchy -check -top vdf_top; proc; memory; opt_clean; submod -name vdf_glue vdf_top/c:* vdf_top/c:u_* %d; \
-	  hierarchy -top vdf_glue; write_verilog -noattr $@"
+	yosys -q -l $(@D)/$*.log -p "read_slang -f $(RTL_F) --top $(GLUE_UNIT) \
+	  $(addprefix --blackboxed-module ,$(GLUE_PARTS_$(GLUE_UNIT))); hierarchy -check -top $(GLUE_UNIT); proc; flatten; \
+	  memory; bwmuxmap; splitnets -driver -format ___; opt_clean; \
+	  submod -name $* $(GLUE_UNIT)/c:* $(foreach part,$(GLUE_PARTS_$(GLUE_UNIT)),$(GLUE_UNIT)/t:$(part) %d); \
+	  hierarchy -top $*; write_verilog -noattr $@"
 
 pnr-vdf_top:
 	@echo "pnr: vdf_top holds every unit, and its own logic is laid out as vdf_glue"

@@ -19,13 +19,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export PLACE_DENSITY = 0.60
-ifeq ($(VDF_GLUE),)
-export CORE_UTILIZATION = 50
-else
-# the glue of vdf_top, cut out by make pnr, has few cells and 2,764 port bits, so its pins set the die
+ifneq ($(VDF_GLUE),)
 export VERILOG_FILES = $(VDF_GLUE)
+endif
+ifeq ($(VDF_DESIGN),vdf_glue)
+# the glue of vdf_top has few cells and 2,764 port bits, so its pins set the die
 export DIE_AREA = 0 0 100 100
 export CORE_AREA = 5 5 95 95
+else
+export CORE_UTILIZATION = 50
 endif
 
 # The constant tables of vdf_elem are inferred as read-only memories, which map to logic.
