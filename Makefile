@@ -134,8 +134,8 @@ pnr-%: | $(BUILD)
 
 # The logic of a unit between its partitions is moved out, with the wires it touches as ports, and built by
 # make synth-<unit>_glue and make pnr-<unit>_glue; vdf_glue is that of vdf_top, whose partitions are its units.
-# splitnets keeps a wire driven in parts, one of them a port of the unit, from becoming a port of the glue, and
-# bwmuxmap lowers the bit-wise multiplexers of the memories, which the flow's reader does not know.
+# Internal wires are split into bits first, because submod makes a whole wire a port when one bit of it is used
+# outside, and bwmuxmap lowers the bit-wise multiplexers of the memories, which the flow's reader does not know.
 GLUE_PARTS_vdf_top = $(SYNTH_UNITS)
 GLUE_PARTS_vdf_unpack = vdf_unpack_convert vdf_unpack_lane
 GLUE_PARTS_vdf_mul = vdf_mul_sum
@@ -151,7 +151,7 @@ $(BUILD)/glue/%.v: $(RTL) | $(BUILD)
 	mkdir -p $(@D)
 	yosys -q -l $(@D)/$*.log -p "read_slang -f $(RTL_F) --top $(GLUE_UNIT) \
 	  $(addprefix --blackboxed-module ,$(GLUE_PARTS_$(GLUE_UNIT))); hierarchy -check -top $(GLUE_UNIT); proc; flatten; \
-	  memory; bwmuxmap; splitnets -driver -format ___; opt_clean; \
+	  memory; bwmuxmap; splitnets -format ___; opt_clean; \
 	  submod -name $* $(GLUE_UNIT)/c:* $(foreach part,$(GLUE_PARTS_$(GLUE_UNIT)),$(GLUE_UNIT)/t:$(part) %d); \
 	  hierarchy -top $*; write_verilog -noattr $@"
 

@@ -22,10 +22,16 @@ export PLACE_DENSITY = 0.60
 ifneq ($(VDF_GLUE),)
 export VERILOG_FILES = $(VDF_GLUE)
 endif
-ifeq ($(VDF_DESIGN),vdf_glue)
-# the glue of vdf_top has few cells and 2,764 port bits, so its pins set the die
-export DIE_AREA = 0 0 100 100
-export CORE_AREA = 5 5 95 95
+
+# The glues of vdf_top and vdf_unpack have few cells for 1,855 and 2,371 port bits, and that of vdf_mul has
+# 3,333, so their pins set the die, at about 7 pins per micron of its edge.
+DIE_SIDE_vdf_glue = 100
+DIE_SIDE_vdf_unpack_glue = 100
+DIE_SIDE_vdf_mul_glue = 120
+DIE_SIDE = $(DIE_SIDE_$(VDF_DESIGN))
+ifneq ($(DIE_SIDE),)
+export DIE_AREA = 0 0 $(DIE_SIDE) $(DIE_SIDE)
+export CORE_AREA = 5 5 $(shell expr $(DIE_SIDE) - 5) $(shell expr $(DIE_SIDE) - 5)
 else
 export CORE_UTILIZATION = 50
 endif
