@@ -138,7 +138,7 @@ pnr-%: | $(BUILD)
 # outside, and bwmuxmap lowers the bit-wise multiplexers of the memories, which the flow's reader does not know.
 GLUE_PARTS_vdf_top = $(SYNTH_UNITS)
 GLUE_PARTS_vdf_unpack = vdf_unpack_convert vdf_unpack_lane
-GLUE_PARTS_vdf_mul = vdf_mul_sum
+GLUE_PARTS_vdf_mul = vdf_mul_sum vdf_mul_subtree
 GLUE_PARTS_vdf_retire = vdf_regfile_slice
 GLUE_PARTS_vdf_elem ?=
 GLUES := vdf_glue $(addsuffix _glue,vdf_unpack vdf_mul vdf_retire vdf_elem)

@@ -275,9 +275,33 @@ Array
 
 The multiples 2a, 4a and 5a are formed digit by digit, each digit from its own digit of a and at most the two digits below it, so no carry propagates. Each multiplier digit selects two partial products, one of 0, a, 4a and 5a and one of 0, 2a and 4a, which covers the digits 0 to 9 without recoding. A pass therefore has 34 partial products of 35 digits.
 
-The partial products are kept in BCD-4221, where every 4-bit pattern is a digit from 0 to 9. A 3:2 decimal carry-save adder applies binary full adders bit by bit, giving a sum digit and a carry digit of twice the weight. The carry digit is recoded to 5211 and shifted one bit left, which doubles it back into 4221 and moves the weight-5 bit into the digit above. The tree reduces 36 inputs to two in 8 levels. In the low pass of a decimal128 operation the two extra inputs are the vectors of the high pass, shifted up by 17 digits, so the second pass ends with the full 68-digit product. The two vectors are converted to BCD and added in two 34-digit halves in consecutive stages.
+The partial products are kept in BCD-4221, where every 4-bit pattern is a digit from 0 to 9. A 3:2 decimal carry-save adder applies binary full adders bit by bit, giving a sum digit and a carry digit of twice the weight. The carry digit is recoded to 5211 and shifted one bit left, which doubles it back into 4221 and moves the weight-5 bit into the digit above.
 
-Every vector in the tree is non-negative and the vectors sum to the product, so each one stays below 10^68 and the carry out of the top digit can be dropped.
+The tree is split into three sub-trees (``vdf_mul_subtree``) of six multiplier digits each, the last with a zero sixth digit. A sub-tree registers the multiples and its multiplier digits at its inputs, and in stage 2 it selects its 12 partial products and reduces them to two 40-digit vectors in 5 levels. The array registers the six vectors, and in stage 3 the last 4 levels reduce them, with two merge inputs, to the two vectors of the product. In the low pass of a decimal128 operation the merge inputs are the two vectors of the high pass, which the merge registers took one cycle earlier, shifted up by 17 digits, so the second pass ends with the full 68-digit product. The two vectors are converted to BCD and added in two 34-digit halves in consecutive stages.
+
+Every vector in the tree is non-negative and the vectors sum to the product, so each one stays below 10^68 and the carry out of the top digit can be dropped. The vectors of a sub-tree sum to a times at most six digits of b, below 10^40, and those of a high pass to a product below 10^51, so the merge registers keep 51 digits.
+
+The split keeps the multiply latency and makes every sub-tree a layout partition under 40,000 cells (18,613 cells in ``make synth-vdf_mul_subtree``, against 94,728 for the whole array before the split). The shared constraints give a path from a register to an output port, or from an input port to a register, 70% of the period, and a path from an input port to an output port 40%. A sub-tree therefore starts from registers of its own and ends at the registers of the array. The multiples registers are moved into the sub-trees, each of which keeps a copy, and the last 4 levels are moved into stage 3, in front of the low half of the add, which had about 1,700 ps of slack before the split. A carry-save level takes about 205 ps at the slow corner.
+
+.. list-table:: Stage slack of the split array at the slow corner, alone under the shared constraints and in the synthesis of the whole unit
+   :header-rows: 1
+
+   * - Path
+     - Partition
+     - Alone (ps)
+     - In vdf_mul (ps)
+   * - stage 1, unit inputs through the array input select and the multiples to the sub-tree inputs
+     - vdf_mul_glue
+     - +522
+     - +1,243
+   * - stage 2, sub-tree registers through the partial product selection and 5 levels to the array registers
+     - vdf_mul_subtree
+     - +490
+     - +1,237
+   * - stage 3, array registers through 4 levels, the BCD conversion and the low 34-digit add
+     - vdf_mul_glue
+     - +884
+     - +911
 
 Addition
 ~~~~~~~~
@@ -300,11 +324,11 @@ The adder is a compound adder that gives the sum and the sum plus one. A negativ
    * - 2
      - c+1
      - c+1, c+2
-     - partial product selection, 8 carry-save levels, merge of the high pass
+     - partial product selection and 5 carry-save levels in each sub-tree
    * - 3
      - c+2
      - c+3
-     - conversion to BCD, low 34 digits of the product
+     - last 4 carry-save levels with the merge of the high pass, conversion to BCD, low 34 digits of the product
    * - 4
      - c+3
      - c+4
@@ -330,7 +354,7 @@ The adder is a compound adder that gives the sum and the sum plus one. A negativ
      - c+9
      - leading 36 digits, sticky, record assembly
 
-Stage 2 holds the partial product selection and all 8 carry-save levels, and no other stage holds more than one carry chain of up to 35 digits. The record is on the output register in c+8 or c+10. The two formats share stages 5, 6, 8 and 9. A decimal64 operation that would meet a decimal128 operation in stage 8 would also leave in the same cycle, which the reservation table does not allow, and an assertion checks it.
+Stage 2 holds the partial product selection and 5 carry-save levels, and stage 3 holds the last 4 levels in front of a carry chain of 34 digits. No other stage holds more than one carry chain of up to 35 digits. The record is on the output register in c+8 or c+10. The two formats share stages 5, 6, 8 and 9. A decimal64 operation that would meet a decimal128 operation in stage 8 would also leave in the same cycle, which the reservation table does not allow, and an assertion checks it.
 
 .. list-table:: Rounding record from vdf_mul
    :header-rows: 1

@@ -17,7 +17,7 @@ module vdf_mul_array
     output wide_t      o_prod
 );
 
-  localparam int NUM_TERMS = NUM_PP + 2;
+  localparam int NUM_TERMS = 2 * NUM_SUBTREES + 2;
   localparam int ADD_DIGITS = WIDE_DIGITS / 2;
   localparam int ADD_W = ADD_DIGITS * 4;
 
@@ -73,15 +73,13 @@ module vdf_mul_array
     end
   end
 
-  // multiples and multiplier digits
-  logic       multiples_valid_r;
-  pass_kind_e multiples_kind_r;
-  mul_op_t    multiples_op_r;
-  multiple_t  once_r;
-  multiple_t  twice_r;
-  multiple_t  quad_r;
-  multiple_t  five_r;
-  mul_b_t     multiplier_r;
+  // multiples and multiplier digits, whose registers are in the sub-trees
+  logic                                           multiples_valid_r;
+  pass_kind_e                                     multiples_kind_r;
+  mul_op_t                                        multiples_op_r;
+  logic       [NUM_SUBTREES*SUBTREE_DIGITS*4-1:0] multiplier;
+
+  assign multiplier = (NUM_SUBTREES * SUBTREE_DIGITS * 4)'(i_b);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) multiples_valid_r <= 1'b0;
@@ -91,59 +89,30 @@ module vdf_mul_array
   always_ff @(posedge i_clk) begin
     multiples_kind_r <= i_kind;
     multiples_op_r   <= i_op;
-    once_r           <= once_nxt;
-    twice_r          <= twice_nxt;
-    quad_r           <= quad_nxt;
-    five_r           <= five_nxt;
-    multiplier_r     <= i_b;
   end
 
-  // tree registers, read back by the low pass of a decimal128 operation
-  logic                                   tree_valid_r;
-  pass_kind_e                             tree_kind_r;
-  mul_op_t                                tree_op_r;
-  wide_t                                  tree_sum_r;
-  wide_t                                  tree_double_r;
+  // sub-trees, each on six multiplier digits
+  subtree_wide_t subtree_sum[NUM_SUBTREES];
+  subtree_wide_t subtree_double[NUM_SUBTREES];
 
-  // partial products, two per multiplier digit: 0, 1, 4 or 5 times a plus 0, 2 or 4 times a
-  logic       [NUM_TERMS-1:0][WIDE_W-1:0] terms;
-  multiple_t                              first;
-  multiple_t                              second;
-  logic                                   merge;
-
-  assign merge = multiples_kind_r == PASS_LOW;
-
-  always_comb begin
-    for (int j = 0; j < MUL_B_DIGITS; j++) begin
-      case (multiplier_r[4*j+:4])
-        4'd1, 4'd3: first = once_r;
-        4'd4, 4'd6, 4'd8: first = quad_r;
-        4'd5, 4'd7, 4'd9: first = five_r;
-        default: first = '0;
-      endcase
-      case (multiplier_r[4*j+:4])
-        4'd2, 4'd3, 4'd6, 4'd7: second = twice_r;
-        4'd8, 4'd9: second = quad_r;
-        default: second = '0;
-      endcase
-      terms[2*j]   = WIDE_W'(first) << (4 * j);
-      terms[2*j+1] = WIDE_W'(second) << (4 * j);
-    end
-    terms[NUM_PP]   = merge ? tree_sum_r << (4 * MUL_B_DIGITS) : '0;
-    terms[NUM_PP+1] = merge ? tree_double_r << (4 * MUL_B_DIGITS) : '0;
+  for (genvar s = 0; s < NUM_SUBTREES; s++) begin : g_subtree
+    vdf_mul_subtree u_subtree (
+        .i_clk       (i_clk),
+        .i_once      (once_nxt),
+        .i_twice     (twice_nxt),
+        .i_quad      (quad_nxt),
+        .i_five      (five_nxt),
+        .i_multiplier(multiplier[s*SUBTREE_DIGITS*4+:SUBTREE_DIGITS*4]),
+        .o_sum       (subtree_sum[s]),
+        .o_double    (subtree_double[s])
+    );
   end
 
-  wide_t tree_sum;
-  wide_t tree_double;
-
-  vdf_mul_tree #(
-      .NUM_IN    (NUM_TERMS),
-      .NUM_DIGITS(WIDE_DIGITS)
-  ) u_tree (
-      .i_terms (terms),
-      .o_sum   (tree_sum),
-      .o_double(tree_double)
-  );
+  logic          tree_valid_r;
+  pass_kind_e    tree_kind_r;
+  mul_op_t       tree_op_r;
+  subtree_wide_t tree_sum_r   [NUM_SUBTREES];
+  subtree_wide_t tree_double_r[NUM_SUBTREES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tree_valid_r <= 1'b0;
@@ -153,8 +122,44 @@ module vdf_mul_array
   always_ff @(posedge i_clk) begin
     tree_kind_r   <= multiples_kind_r;
     tree_op_r     <= multiples_op_r;
-    tree_sum_r    <= tree_sum;
-    tree_double_r <= tree_double;
+    tree_sum_r    <= subtree_sum;
+    tree_double_r <= subtree_double;
+  end
+
+  // last levels, with the merge of the high pass
+  // The merge registers take every pair, and the low pass of a decimal128 operation reads those
+  // of its high pass, one cycle ahead of it. The high pass product is below 10^51, so the digits
+  // above 51 are not kept.
+  logic [MERGE_DIGITS*4-1:0] merge_sum_r;
+  logic [MERGE_DIGITS*4-1:0] merge_double_r;
+  logic [NUM_TERMS-1:0][WIDE_W-1:0] terms;
+  logic merge;
+  wide_t product_sum;
+  wide_t product_double;
+
+  assign merge = tree_kind_r == PASS_LOW;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBTREES; s++) begin
+      terms[2*s]   = WIDE_W'(tree_sum_r[s]) << (4 * SUBTREE_DIGITS * s);
+      terms[2*s+1] = WIDE_W'(tree_double_r[s]) << (4 * SUBTREE_DIGITS * s);
+    end
+    terms[2*NUM_SUBTREES]   = merge ? {merge_sum_r, (4 * MUL_B_DIGITS)'(0)} : '0;
+    terms[2*NUM_SUBTREES+1] = merge ? {merge_double_r, (4 * MUL_B_DIGITS)'(0)} : '0;
+  end
+
+  vdf_mul_tree #(
+      .NUM_IN    (NUM_TERMS),
+      .NUM_DIGITS(WIDE_DIGITS)
+  ) u_tree (
+      .i_terms (terms),
+      .o_sum   (product_sum),
+      .o_double(product_double)
+  );
+
+  always_ff @(posedge i_clk) begin
+    merge_sum_r    <= product_sum[MERGE_DIGITS*4-1:0];
+    merge_double_r <= product_double[MERGE_DIGITS*4-1:0];
   end
 
   // back to bcd, low half of the carry-propagate add
@@ -167,8 +172,8 @@ module vdf_mul_array
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar i = 0; i < WIDE_DIGITS; i++) begin : g_bcd
-    assign sum_bcd[4*i+:4]    = from_4221(tree_sum_r[4*i+:4]);
-    assign double_bcd[4*i+:4] = from_4221(tree_double_r[4*i+:4]);
+    assign sum_bcd[4*i+:4]    = from_4221(product_sum[4*i+:4]);
+    assign double_bcd[4*i+:4] = from_4221(product_double[4*i+:4]);
   end
 
   vdf_bcd_add #(
@@ -246,9 +251,9 @@ module vdf_mul_array
 
 `ifndef SYNTHESIS
   // the low pass merges the high pass of the same operation, one cycle ahead of it
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      multiples_valid_r && merge |-> tree_valid_r && tree_kind_r == PASS_HIGH &&
-      tree_op_r.tag == multiples_op_r.tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tree_valid_r && merge |-> $past(
+      tree_valid_r && tree_kind_r == PASS_HIGH && tree_op_r.tag == multiples_op_r.tag
+  ));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_kind == PASS_LOW |-> multiples_valid_r && multiples_kind_r == PASS_HIGH);

@@ -7,8 +7,14 @@ package vdf_mul_pkg;
   localparam int MULTIPLE_W = MULTIPLE_DIGITS * 4;
   localparam int WIDE_DIGITS = 2 * DIGITS;
   localparam int WIDE_W = WIDE_DIGITS * 4;
-  localparam int NUM_PP = 2 * MUL_B_DIGITS;
   localparam int ARRAY_LAT = 4;
+
+  // sub-trees of the array, each a layout partition of its own
+  localparam int SUBTREE_DIGITS = 6;
+  localparam int NUM_SUBTREES = (MUL_B_DIGITS + SUBTREE_DIGITS - 1) / SUBTREE_DIGITS;
+  localparam int SUBTREE_WIDE_DIGITS = DIGITS + SUBTREE_DIGITS;
+  localparam int SUBTREE_WIDE_W = SUBTREE_WIDE_DIGITS * 4;
+  localparam int MERGE_DIGITS = WIDE_DIGITS - MUL_B_DIGITS;
 
   // addition window behind the array
   localparam int WINDOW_DIGITS = WIDE_DIGITS + 2;
@@ -21,6 +27,8 @@ package vdf_mul_pkg;
 
   typedef logic [MULTIPLE_W-1:0] multiple_t;
   typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [SUBTREE_DIGITS*4-1:0] subtree_b_t;
+  typedef logic [SUBTREE_WIDE_W-1:0] subtree_wide_t;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [SHIFT_W-1:0] shift_t;
 

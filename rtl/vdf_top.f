@@ -17,6 +17,7 @@ rtl/vdf_add.sv
 rtl/vdf_hold.sv
 rtl/vdf_mul_csa.sv
 rtl/vdf_mul_tree.sv
+rtl/vdf_mul_subtree.sv
 rtl/vdf_mul_array.sv
 rtl/vdf_mul_compound.sv
 rtl/vdf_mul_sum.sv
