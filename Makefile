@@ -114,8 +114,9 @@ synth-%: | $(BUILD)
 	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
 
 # layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
-# the default partitions are the units and sub-modules under 40,000 cells in make synth, and PNR_JOBS run at once
-PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane vdf_mul_sum vdf_glue
+# the default partitions are the units, sub-modules and glues under 40,000 cells in make synth, and PNR_JOBS run at once
+PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane \
+  vdf_unpack_glue vdf_mul_subtree vdf_mul_sum vdf_mul_glue vdf_regfile_slice vdf_retire_glue vdf_glue
 PNR_JOBS ?= 2
 PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
