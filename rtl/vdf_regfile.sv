@@ -1,3 +1,6 @@
+// Synthesis keeps this level, which has no cells of its own, because the gate-level testbench observes
+// its write ports.
+(* keep_hierarchy *)
 module vdf_regfile
   import vdf_pkg::*;
 (
