@@ -73,7 +73,8 @@ formal: | $(BUILD)
 FORMAL_SIM := $(VERILATOR) --binary --assert --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
 formal-sim: | $(BUILD)
 	$(FORMAL_SIM) --top-module vdf_retire_formal_tb -Mdir $(BUILD)/formal/sim_retire -o tb \
-	  rtl/vdf_pkg.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv dv/formal/vdf_retire_formal_tb.sv
+	  rtl/vdf_pkg.sv rtl/vdf_regfile_slice.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv \
+	  dv/formal/vdf_retire_formal_tb.sv
 	$(BUILD)/formal/sim_retire/tb
 	$(FORMAL_SIM) --top-module vdf_issue_formal_tb -Mdir $(BUILD)/formal/sim_issue -o tb \
 	  rtl/vdf_pkg.sv rtl/vdf_operand_select.sv rtl/vdf_reserve.sv rtl/vdf_issue.sv dv/formal/vdf_issue_formal.sv \
@@ -108,13 +109,14 @@ synth-%: | $(BUILD)
 	mkdir -p $(BUILD)/synth/$*
 	cd $(BUILD)/synth/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_BLACKBOXES="$(VDF_BLACKBOXES)" \
-	  WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
+	  VDF_GLUE=$(VDF_GLUE) WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
 	$(if $(VDF_BLACKBOXES),perl -0pi -e 's/(\n\s*vdf_\w+) #\((?:[^()]|\([^()]*\))*\)/$$1/g' $(call SYNTH_NETLIST,$*), \
 	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
 
 # layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
-# the default partitions are the units and sub-modules under 40,000 cells in make synth, and PNR_JOBS run at once
-PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane vdf_mul_sum vdf_glue
+# the default partitions are the units, sub-modules and glues under 40,000 cells in make synth, and PNR_JOBS run at once
+PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane \
+  vdf_unpack_glue vdf_mul_subtree vdf_mul_sum vdf_mul_glue vdf_regfile_slice vdf_retire_glue vdf_glue
 PNR_JOBS ?= 2
 PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
@@ -131,15 +133,28 @@ pnr-%: | $(BUILD)
 	  NUM_CORES=$(NPROC) route $(call PNR_LOG,$*) > $(BUILD)/pnr/$*/flow.log 2>&1
 	$(MAKE) pnr-timing-$*
 
-# the logic of vdf_top alone, moved out from between the units with the wires it touches as ports
-GLUE_RTL = $(BUILD)/pnr/vdf_glue/vdf_glue.v
-pnr-vdf_glue: VDF_GLUE = $(GLUE_RTL)
-pnr-vdf_glue: $(GLUE_RTL)
-$(GLUE_RTL): $(RTL) | $(BUILD)
+# The logic of a unit between its partitions is moved out, with the wires it touches as ports, and built by
+# make synth-<unit>_glue and make pnr-<unit>_glue; vdf_glue is that of vdf_top, whose partitions are its units.
+# Internal wires are split into bits first, because submod makes a whole wire a port when one bit of it is used
+# outside, and bwmuxmap lowers the bit-wise multiplexers of the memories, which the flow's reader does not know.
+GLUE_PARTS_vdf_top = $(SYNTH_UNITS)
+GLUE_PARTS_vdf_unpack = vdf_unpack_convert vdf_unpack_lane
+GLUE_PARTS_vdf_mul = vdf_mul_sum vdf_mul_subtree
+GLUE_PARTS_vdf_retire = vdf_regfile_slice
+GLUE_PARTS_vdf_elem ?=
+GLUES := vdf_glue $(addsuffix _glue,vdf_unpack vdf_mul vdf_retire vdf_elem)
+
+$(addprefix pnr-,$(GLUES)): pnr-%: $(BUILD)/glue/%.v
+$(addprefix synth-,$(GLUES)): synth-%: $(BUILD)/glue/%.v
+$(addprefix pnr-,$(GLUES)) $(addprefix synth-,$(GLUES)): VDF_GLUE = $(BUILD)/glue/$(lastword $(subst -, ,$@)).v
+$(BUILD)/glue/%.v: GLUE_UNIT = $(if $(filter vdf_glue,$*),vdf_top,$(*:_glue=))
+$(BUILD)/glue/%.v: $(RTL) | $(BUILD)
 	mkdir -p $(@D)
-	yosys -q -l $(@D)/glue.log -p "read_slang -f $(RTL_F) --top vdf_top $(addprefix --blackboxed-module ,$(SYNTH_UNITS)); \
-	  hierarchy -check -top vdf_top; proc; memory; opt_clean; submod -name vdf_glue vdf_top/c:* vdf_top/c:u_* %d; \
-	  hierarchy -top vdf_glue; write_verilog -noattr $@"
+	yosys -q -l $(@D)/$*.log -p "read_slang -f $(RTL_F) --top $(GLUE_UNIT) \
+	  $(addprefix --blackboxed-module ,$(GLUE_PARTS_$(GLUE_UNIT))); hierarchy -check -top $(GLUE_UNIT); proc; flatten; \
+	  memory; bwmuxmap; splitnets -format ___; opt_clean; \
+	  submod -name $* $(GLUE_UNIT)/c:* $(foreach part,$(GLUE_PARTS_$(GLUE_UNIT)),$(GLUE_UNIT)/t:$(part) %d); \
+	  hierarchy -top $*; write_verilog -noattr $@"
 
 pnr-vdf_top:
 	@echo "pnr: vdf_top holds every unit, and its own logic is laid out as vdf_glue"

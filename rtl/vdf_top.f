@@ -17,6 +17,7 @@ rtl/vdf_add.sv
 rtl/vdf_hold.sv
 rtl/vdf_mul_csa.sv
 rtl/vdf_mul_tree.sv
+rtl/vdf_mul_subtree.sv
 rtl/vdf_mul_array.sv
 rtl/vdf_mul_compound.sv
 rtl/vdf_mul_sum.sv
@@ -35,6 +36,7 @@ rtl/vdf_dpd_encode.sv
 rtl/vdf_bcd_to_bin.sv
 rtl/vdf_round_int.sv
 rtl/vdf_round.sv
+rtl/vdf_regfile_slice.sv
 rtl/vdf_regfile.sv
 rtl/vdf_retire.sv
 rtl/vdf_lsq.sv

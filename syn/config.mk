@@ -19,13 +19,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export PLACE_DENSITY = 0.60
-ifeq ($(VDF_GLUE),)
-export CORE_UTILIZATION = 50
-else
-# the glue of vdf_top, cut out by make pnr, has few cells and 2,764 port bits, so its pins set the die
+ifneq ($(VDF_GLUE),)
 export VERILOG_FILES = $(VDF_GLUE)
-export DIE_AREA = 0 0 100 100
-export CORE_AREA = 5 5 95 95
+endif
+
+# The glues of vdf_top and vdf_unpack have few cells for 1,855 and 2,371 port bits, and that of vdf_mul has
+# 3,333, so their pins set the die, at about 7 pins per micron of its edge.
+DIE_SIDE_vdf_glue = 100
+DIE_SIDE_vdf_unpack_glue = 100
+DIE_SIDE_vdf_mul_glue = 120
+DIE_SIDE = $(DIE_SIDE_$(VDF_DESIGN))
+ifneq ($(DIE_SIDE),)
+export DIE_AREA = 0 0 $(DIE_SIDE) $(DIE_SIDE)
+export CORE_AREA = 5 5 $(shell expr $(DIE_SIDE) - 5) $(shell expr $(DIE_SIDE) - 5)
+else
+export CORE_UTILIZATION = 50
 endif
 
 # The constant tables of vdf_elem are inferred as read-only memories, which map to logic.
