@@ -263,6 +263,15 @@ module vdf_elem
   logic k_all_nine;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [27:0] k_multiple[ELEM_R_K_X_DIGITS];
+
+  for (genvar m = 0; m < ELEM_R_K_X_DIGITS; m++) begin : g_k_rom
+    vdf_elem_k_rom u_k_rom (
+        .i_digit   (norm_r[4*(DIGITS-ELEM_R_K_X_DIGITS+m)+:4]),
+        .o_multiple(k_multiple[m])
+    );
+  end
+
   always_comb begin
     logic [5:0] column[K_COLUMNS];
     logic [3:0] folded[K_COLUMNS];
@@ -270,9 +279,7 @@ module vdf_elem
     logic [3:0] fold_sum;
     for (int i = 0; i < K_COLUMNS; i++) column[i] = '0;
     for (int m = 0; m < ELEM_R_K_X_DIGITS; m++) begin
-      logic [27:0] partial;
-      partial = elem_r_k_multiple(norm_r[4*(DIGITS-ELEM_R_K_X_DIGITS+m)+:4]);
-      for (int d = 0; d < 7; d++) column[m+d] = column[m+d] + 6'(partial[4*d+:4]);
+      for (int d = 0; d < 7; d++) column[m+d] = column[m+d] + 6'(k_multiple[m][4*d+:4]);
     end
     for (int a = 0; a <= HUGE_ADJ; a++) begin
       if (sign_r && adj_r == exp_t'(a)) column[9-a] = column[9-a] + 6'(ELEM_R_K_BIAS);

@@ -191,9 +191,14 @@ module vdf_elem_arg
   assign log_k = log_m_above_one ? i_adj : i_adj + 1'b1;
   assign log_k_magnitude = log_k[EXP_W-1] ? (EXP_W - 1)'(-log_k) : log_k[EXP_W-2:0];
   assign log_k_digits = to_bcd(log_k_magnitude);
-  assign log_c1 = elem_r_log_c1(log_index);
+
+  vdf_elem_c1_rom u_c1_rom (
+      .i_index(log_index),
+      .o_c1   (log_c1)
+  );
+
   assign log_c1_one = log_c1 == mul_b_t'(1) << (4 * (MUL_B_DIGITS - 1));
-  assign log_near = log_c1_one && log_k == '0 && !i_func_exp && !i_func_exp10;
+  assign log_near   = log_c1_one && log_k == '0 && !i_func_exp && !i_func_exp10;
 
   // leading zeros of m - 1 above one, leading nines of m below one (one fewer, as a bound)
   always_comb begin

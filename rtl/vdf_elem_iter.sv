@@ -87,6 +87,16 @@ module vdf_elem_iter
 
   assign first_index = leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS);
 
+  // first digit table
+  logic      [15:0] first_e;
+  elem_r_w_t        first_term;
+
+  vdf_elem_first_rom u_first_rom (
+      .i_index(first_index),
+      .o_e    (first_e),
+      .o_term (first_term)
+  );
+
   // each position as sum digit plus carry bit, 0 to 10, without the carry from below
   assign lead_tens = {1'b0, w_sum_r[4*(WD-1)+:4]} + 5'(w_carry_r[WD-1]);
   assign lead_units = {1'b0, w_sum_r[4*(WD-2)+:4]} + 5'(w_carry_r[WD-2]);
@@ -200,6 +210,7 @@ module vdf_elem_iter
   // term 10 e goes to the tens digit as -e modulo 10 and the row fraction c is added.
   elem_r_row_t row_r[ROWS];
   elem_r_row_t row_nxt[ROWS];
+  elem_r_rows_t row_table;
   logic [ITER_INDEX_W-1:0] row_index;
   logic row_load;
   logic [ROWS-1:0] row_select;
@@ -213,10 +224,15 @@ module vdf_elem_iter
   assign row_load  = i_first || i_step;
   assign row_index = i_first ? ITER_INDEX_W'(2) : i_index + 1'b1;
 
+  vdf_elem_row_rom u_row_rom (
+      .i_index(4'(row_index)),
+      .o_rows (row_table)
+  );
+
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       if (row_index <= ITER_INDEX_W'(ELEM_R_SERIES_FIRST)) begin
-        row_nxt[r] = elem_r_row(4'(row_index), row_digit(r));
+        row_nxt[r] = row_table[r];
       end else begin
         row_nxt[r] = row_r[r] >> 4;
       end
@@ -245,8 +261,7 @@ module vdf_elem_iter
       w_carry_nxt = {w_carry_r[WD-2:0], 1'b0};
     end
     if (i_first) begin
-      {w_carry_nxt, w_sum_nxt} =
-          cs_add(w_sum_nxt, w_carry_nxt, elem_r_first_term(first_index), 1'b1);
+      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, first_term, 1'b1);
     end else if (i_step) begin
       {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, step_term, 1'b0);
     end else if (i_log_step) begin
@@ -492,7 +507,7 @@ module vdf_elem_iter
 
   always_ff @(posedge i_clk) begin
     if (i_first) begin
-      e_sum_r   <= elem_r_e_t'(elem_r_first_e(first_index)) << (4 * (ELEM_R_FRAC - 3));
+      e_sum_r   <= elem_r_e_t'(first_e) << (4 * (ELEM_R_FRAC - 3));
       e_carry_r <= '0;
     end else if (i_correct) begin
       e_sum_r   <= e_resolved;

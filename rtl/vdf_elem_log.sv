@@ -186,20 +186,48 @@ module vdf_elem_log
   logic log_subtract;
   logic extra_subtract;
 
+  // logarithm tables
+  elem_r_t_t table_term;
+  elem_r_t_t linear_term;
+  elem_r_t_t quadratic_term;
+  elem_r_t_t cubic_term;
+  elem_r_t_t first_term;
+
+  vdf_elem_log_rom u_log_rom (
+      .i_log10(i_log10),
+      .i_index(i_index),
+      .i_digit(digit_r),
+      .o_term (table_term)
+  );
+
+  vdf_elem_series_rom u_series_rom (
+      .i_log10    (i_log10),
+      .i_digit    (digit_r),
+      .o_linear   (linear_term),
+      .o_quadratic(quadratic_term),
+      .o_cubic    (cubic_term)
+  );
+
+  vdf_elem_log_first_rom u_first_rom (
+      .i_log10(i_log10),
+      .i_index(i_first_index),
+      .o_term (first_term)
+  );
+
   always_comb begin
     term_product = i_add_valid ? i_addend : '0;
     product_subtract = i_add_valid && i_addend_negate;
 
     term_log = '0;
     log_subtract = i_apply || i_init;
-    if (i_apply && !series) term_log = align(elem_r_tbl(i_log10, i_index, digit_r), term_shift);
-    else if (i_apply) term_log = align(elem_r_lin(i_log10, digit_r), term_shift);
-    else if (i_init) term_log = align(elem_r_log_first(i_log10, i_first_index), 0);
+    if (i_apply && !series) term_log = align(table_term, term_shift);
+    else if (i_apply) term_log = align(linear_term, term_shift);
+    else if (i_init) term_log = align(first_term, 0);
 
     term_extra = '0;
     extra_subtract = 1'b0;
     if (i_apply && series) begin
-      term_extra = align(elem_r_quad(i_log10, digit_r), term_shift + int'(i_index));
+      term_extra = align(quadratic_term, term_shift + int'(i_index));
     end else if (i_init && i_k_valid) begin
       term_extra = acc_t'(i_k_digits) << (4 * ELEM_R_A_FRAC);
       extra_subtract = i_k_negative;
@@ -209,7 +237,7 @@ module vdf_elem_log
 
     term_cube = '0;
     if (i_apply && series && cube_in_range) begin
-      term_cube = align(elem_r_cube(i_log10, digit_r), term_shift + 2 * int'(i_index));
+      term_cube = align(cubic_term, term_shift + 2 * int'(i_index));
     end
 
     {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_r, acc_carry_r, term_product, product_subtract);

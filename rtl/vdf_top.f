@@ -25,6 +25,13 @@ rtl/vdf_div_select.sv
 rtl/vdf_div_step.sv
 rtl/vdf_div_final.sv
 rtl/vdf_div.sv
+rtl/vdf_elem_k_rom.sv
+rtl/vdf_elem_first_rom.sv
+rtl/vdf_elem_row_rom.sv
+rtl/vdf_elem_log_rom.sv
+rtl/vdf_elem_series_rom.sv
+rtl/vdf_elem_log_first_rom.sv
+rtl/vdf_elem_c1_rom.sv
 rtl/vdf_elem_arg.sv
 rtl/vdf_elem_iter.sv
 rtl/vdf_elem_log.sv

@@ -1,6 +1,13 @@
 rtl/vdf_pkg.sv
 rtl/vdf_elem_pkg.sv
 rtl/vdf_bcd_add.sv
+rtl/vdf_elem_k_rom.sv
+rtl/vdf_elem_first_rom.sv
+rtl/vdf_elem_row_rom.sv
+rtl/vdf_elem_log_rom.sv
+rtl/vdf_elem_series_rom.sv
+rtl/vdf_elem_log_first_rom.sv
+rtl/vdf_elem_c1_rom.sv
 rtl/vdf_elem_iter.sv
 rtl/vdf_elem_log.sv
 rtl/vdf_elem_arg.sv
