@@ -33,8 +33,11 @@ J_TABLE_D64 = 8
 SLOW_LAST = 4
 NEAR_ADJ = -21
 
-FIRST_LOW = -250
-FIRST_HIGH = 105
+FIRST_LOW = -25
+FIRST_HIGH = 9
+FIRST_E_FRAC = 4
+# W[1] read from its four leading positions lies at most this far below W[1]
+FIRST_EST_ERROR = Decimal("0.0112")
 LOG_INDEX_LOW = 10
 LOG_INDEX_HIGH = 99
 LOG_ONE_INDEX = (10, 95, 96, 97, 98, 99)
@@ -69,14 +72,21 @@ K_BIAS = 6
 W_NEG_TEN_LN10 = fixed(-10 * LN10, FRAC, W_DIGITS, ROUND_HALF_EVEN)
 
 
-# exp first digit by the signed estimate v of W[1] = 10 m in tenths: E[2] = exp(m) at the centre
-# of the estimate interval, with three fraction digits, and 100 ln E[2] in W format
+# exp first factor by the integer part i of the estimate of W[1] = 10 m, read from four positions,
+# so that m lies in [i/10, (i + 1 + FIRST_EST_ERROR)/10): E[2] = f with four fraction digits near
+# exp(i/10 + 0.05), and 100 ln f in W format. W[2] = 100 (m - ln f) then lies in [-5.388, 5.5),
+# which the repeated step at j = 2 reduces by a digit of -5 to 5 without leaving its estimate range.
 def first_entries():
     entries = {}
-    for v in range(FIRST_LOW, FIRST_HIGH + 1):
-        centre = (Decimal(v) / 10 + Decimal("0.0555")) / 10
-        e2 = CTX.exp(centre).quantize(Decimal("0.001"), rounding=ROUND_HALF_EVEN)
-        entries[v] = (int(e2 * 1000), fixed(100 * CTX.ln(e2), FRAC, W_DIGITS, ROUND_HALF_EVEN))
+    for i in range(FIRST_LOW, FIRST_HIGH + 1):
+        centre = Decimal(i) / 10 + Decimal("0.05")
+        factor = CTX.exp(centre).quantize(Decimal(10) ** -FIRST_E_FRAC, rounding=ROUND_HALF_EVEN)
+        log = CTX.ln(factor)
+        low = Decimal(i) / 10
+        high = low + (1 + FIRST_EST_ERROR) / 10
+        assert 100 * (low - log) >= Decimal("-5.388") and 100 * (high - log) <= Decimal("5.5")
+        entries[i] = (int(factor * 10 ** FIRST_E_FRAC), fixed(100 * log, FRAC, W_DIGITS,
+                                                               ROUND_HALF_EVEN))
     return entries
 
 
@@ -84,9 +94,12 @@ FIRST = first_entries()
 
 # exp W term 10^(j+1) ln(1 + e 10^-j) = 10 e - c, where the fraction c is kept in a row register.
 # From SERIES_FIRST on, c is the exact quadratic term e^2 10^(1-j) / 2, and each later row is the
-# one before shifted right by a digit. Step 2 only takes digits -1 to 1.
+# one before shifted right by a digit. Step 2 only takes digits -1 to 1. Row 1 serves the repeated
+# step at j = 2, which does not scale W, so it holds c/10 of that step for the digits -5 to 5.
 def row_term(j, e):
-    if j == SERIES_FIRST:
+    if j == 1:
+        value = e - 100 * CTX.ln(1 + Decimal(e) / 100)
+    elif j == SERIES_FIRST:
         value = Decimal(e * e) / 2 * Decimal(10) ** (1 - j)
     else:
         value = 10 * e - Decimal(10) ** (j + 1) * CTX.ln(1 + Decimal(e) / Decimal(10) ** j)
@@ -95,8 +108,8 @@ def row_term(j, e):
 
 
 ROW = {(j, e): row_term(j, e)
-       for j in range(2, SERIES_FIRST + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
-       if e and (j > 2 or abs(e) == 1)}
+       for j in range(1, SERIES_FIRST + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
+       if e and (j != 2 or abs(e) == 1)}
 
 
 # log terms 10^j log(1 + e 10^-j) and the three series terms beyond J_TABLE, T format
@@ -174,6 +187,7 @@ def render_package():
     w(f"  localparam int ELEM_R_T_FRAC = {T_FRAC};")
     w(f"  localparam int ELEM_R_A_FRAC = {A_FRAC};")
     w(f"  localparam int ELEM_R_SNAP_DIGITS = {SNAP_DIGITS};")
+    w(f"  localparam int ELEM_R_FIRST_E_FRAC = {FIRST_E_FRAC};")
     w("")
     w("  // iteration counts and table extent")
     w(f"  localparam int ELEM_R_ITER_D64 = {ITER_D64};")
@@ -263,10 +277,11 @@ def render_tables():
     first = sorted(FIRST.items())
     modules["vdf_elem_first_rom"] = render_module(
         "vdf_elem_first_rom",
-        [("input", "logic [11:0]", "i_index"), ("output", "logic [15:0]", "o_e"),
+        [("input", "logic [7:0]", "i_index"), ("output", "logic [19:0]", "o_e"),
          ("output", "elem_r_w_t", "o_term")],
-        [("o_e", [("12'h%03d" % (v % 1000), "16'h%04d" % e2) for v, (e2, _) in first], "16'h1000"),
-         ("o_term", [("12'h%03d" % (v % 1000), bcd(term, W_DIGITS)) for v, (_, term) in first],
+        [("o_e", [("8'h%02d" % (i % 100), "20'h%05d" % factor) for i, (factor, _) in first],
+          "20'h10000"),
+         ("o_term", [("8'h%02d" % (i % 100), bcd(term, W_DIGITS)) for i, (_, term) in first],
           "'0")])
 
     rows = [("{4'd%d, 4'h%x}" % (j, e % 16), bcd(term, FRAC)) for (j, e), term in sorted(ROW.items())]

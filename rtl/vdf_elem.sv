@@ -1,6 +1,7 @@
 module vdf_elem
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
+  import vdf_elem_types_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,31 +44,6 @@ module vdf_elem
   localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
   localparam int HUGE_ADJ = 4;
 
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_DECODE,
-    ST_ESTIMATE_K,
-    ST_WAIT_M,
-    ST_FIRST,
-    ST_ITER,
-    ST_LAST,
-    ST_CORRECT,
-    ST_LWAIT,
-    ST_LSELECT,
-    ST_LAPPLY,
-    ST_LDRAIN,
-    ST_LRESOLVE,
-    ST_LSETTLE,
-    ST_SNAP,
-    ST_REQ
-  } state_e;
-
-  typedef enum logic [1:0] {
-    CONST_LN10_HI,
-    CONST_LN10_LO,
-    OPERAND_NORM
-  } pass_const_e;
-
   function automatic logic flushed(tag_t tag);
     return i_flush_valid && tag_older(i_flush_tag, tag);
   endfunction
@@ -103,7 +79,7 @@ module vdf_elem
     return result;
   endfunction
 
-  function automatic coef_t pass_operand(pass_const_e sel, coef_t norm);
+  function automatic coef_t pass_operand(elem_pass_const_e sel, coef_t norm);
     case (sel)
       CONST_LN10_LO: return ELEM_LN10_LO;
       OPERAND_NORM: return norm;
@@ -128,26 +104,26 @@ module vdf_elem
   endfunction
 
   // operation state
-  state_e state_r;
-  state_e state_nxt;
+  elem_state_e state_r;
+  elem_state_e state_nxt;
   // the immediate, hold and source format fields do not apply here
   /* verilator lint_off UNUSEDSIGNAL */
-  ctl_t   ctl_r;
+  ctl_t ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   sign_r;
-  cls_e   cls_r;
-  coef_t  raw_coef_r;
-  coef_t  norm_r;
-  exp_t   adj_r;
-  logic   is_zero_r;
-  logic   flush_hit;
-  logic   busy;
+  logic sign_r;
+  cls_e cls_r;
+  coef_t raw_coef_r;
+  coef_t norm_r;
+  exp_t adj_r;
+  logic is_zero_r;
+  logic flush_hit;
+  logic busy;
 
-  logic   func_exp;
-  logic   func_exp10;
-  logic   func_log;
-  logic   func_log10;
-  logic   d128;
+  logic func_exp;
+  logic func_exp10;
+  logic func_log;
+  logic func_log10;
+  logic d128;
 
   assign busy = state_r != ST_IDLE;
   assign flush_hit = busy && flushed(ctl_r.tag);
@@ -222,7 +198,7 @@ module vdf_elem
   assign log_start = int'(log_sigma) + 2;
 
   // borrowed passes
-  pass_const_e pass_a_r[PASS_SLOTS];
+  elem_pass_const_e pass_a_r[PASS_SLOTS];
   mul_b_t pass_b_r[PASS_SLOTS];
   logic signed [SHIFT_W-1:0] pass_shift_r[PASS_SLOTS];
   logic pass_neg_r[PASS_SLOTS];
@@ -236,7 +212,7 @@ module vdf_elem
   logic grant_taken;
   logic product_taken;
 
-  pass_const_e pass_a_nxt[PASS_SLOTS];
+  elem_pass_const_e pass_a_nxt[PASS_SLOTS];
   mul_b_t pass_b_nxt[PASS_SLOTS];
   logic signed [SHIFT_W-1:0] pass_shift_nxt[PASS_SLOTS];
   logic pass_neg_nxt[PASS_SLOTS];
@@ -657,7 +633,7 @@ module vdf_elem
         if (product_taken) return_ptr_r <= return_ptr_r + 1'b1;
         borrow_req_r <= (issue_ptr_r + SLOT_W'(grant_taken)) != pass_count_r;
       end
-      if (state_r == ST_FIRST) index_r <= INDEX_W'(2);
+      if (state_r == ST_FIRST) index_r <= INDEX_W'(1);
       else if (state_r == ST_ITER) index_r <= index_r + 1'b1;
       else index_r <= index_nxt;
     end

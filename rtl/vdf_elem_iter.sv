@@ -1,6 +1,7 @@
 module vdf_elem_iter
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
+  import vdf_elem_types_pkg::*;
 #(
     parameter int ITER_INDEX_W   = 7,
     parameter int LOG_EST_DIGITS = 5
@@ -28,30 +29,8 @@ module vdf_elem_iter
   localparam int ED = ELEM_R_E_DIGITS;
   localparam int W_BITS = 4 * WD;
   localparam int E_BITS = 4 * ED;
-  localparam int FIRST_DIGITS = 3;
+  localparam int FIRST_DIGITS = 4;
   localparam int ROWS = 2 * ELEM_R_DIGIT_MAX;
-
-  // one carry-save step, a subtraction as the nine's complement with the free carry slot set
-  function automatic logic [WD+WD*4-1:0] cs_add(elem_r_w_t sum, logic [WD-1:0] carry,
-                                                elem_r_w_t value, logic subtract);
-    elem_r_w_t sum_out;
-    logic [WD-1:0] carry_out;
-    carry_out = '0;
-    carry_out[0] = subtract;
-    for (int i = 0; i < WD; i++) begin
-      logic [4:0] total;
-      logic [3:0] digit;
-      digit = subtract ? 4'd9 - value[4*i+:4] : value[4*i+:4];
-      total = {1'b0, sum[4*i+:4]} + {1'b0, digit} + 5'(carry[i]);
-      if (total >= 5'd10) begin
-        sum_out[4*i+:4] = 4'(total - 5'd10);
-        if (i < WD - 1) carry_out[i+1] = 1'b1;
-      end else begin
-        sum_out[4*i+:4] = total[3:0];
-      end
-    end
-    return {carry_out, sum_out};
-  endfunction
 
   // digit-serial helpers on short fields
   function automatic logic [4*FIRST_DIGITS-1:0] leading_sum(elem_r_w_t sum, logic [WD-1:0] carry,
@@ -77,7 +56,8 @@ module vdf_elem_iter
   logic        [WD-1:0] w_carry_nxt;
 
   // digit selection from the leading digits
-  logic        [  11:0] first_index;
+  logic        [  15:0] first_lead;
+  logic        [   7:0] first_index;
   logic        [   4:0] lead_tens;
   logic        [   4:0] lead_units;
   logic        [   4:0] lead_tenths;
@@ -85,10 +65,13 @@ module vdf_elem_iter
   logic        [   6:0] lead_value;
   logic signed [   4:0] digit;
 
-  assign first_index = leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS);
+  // The first factor is chosen by the integer part of W[1], read from four positions so that the
+  // estimate error stays below 0.0112.
+  assign first_lead  = leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS);
+  assign first_index = first_lead[15:8];
 
-  // first digit table
-  logic      [15:0] first_e;
+  // first factor table
+  logic      [19:0] first_e;
   elem_r_w_t        first_term;
 
   vdf_elem_first_rom u_first_rom (
@@ -114,12 +97,10 @@ module vdf_elem_iter
 
   // log step: W = 10 (W + e) + e W 10^(1-j), the multiple formed digit by digit from the shifted
   // sum digit plus its carry bit and corrected for the wrap of a negative W
-  typedef logic [31:0][15:0][7:0] product_table_t;
-
   // two BCD digits of |e| times a digit value of 0 to 10, as nine's complements for a negative e,
   // indexed by the raw bits of e so that no adder sits in front of the table
-  function automatic product_table_t product_table();
-    product_table_t table_out;
+  function automatic elem_product_table_t product_table();
+    elem_product_table_t table_out;
     table_out = '0;
     for (int e = -9; e <= 9; e++) begin
       for (int v = 0; v <= 10; v++) begin
@@ -132,27 +113,7 @@ module vdf_elem_iter
     return table_out;
   endfunction
 
-  localparam product_table_t DIGIT_PRODUCT = product_table();
-
-  // carry-save step on an operand that is already complemented, with the carry slot given
-  function automatic logic [WD+WD*4-1:0] cs_add_raw(elem_r_w_t sum, logic [WD-1:0] carry,
-                                                    elem_r_w_t value, logic carry_in);
-    elem_r_w_t sum_out;
-    logic [WD-1:0] carry_out;
-    carry_out = '0;
-    carry_out[0] = carry_in;
-    for (int i = 0; i < WD; i++) begin
-      logic [4:0] total;
-      total = {1'b0, sum[4*i+:4]} + {1'b0, value[4*i+:4]} + 5'(carry[i]);
-      if (total >= 5'd10) begin
-        sum_out[4*i+:4] = 4'(total - 5'd10);
-        if (i < WD - 1) carry_out[i+1] = 1'b1;
-      end else begin
-        sum_out[4*i+:4] = total[3:0];
-      end
-    end
-    return {carry_out, sum_out};
-  endfunction
+  localparam elem_product_table_t DIGIT_PRODUCT = product_table();
 
   logic [4*LOG_EST_DIGITS-1:0] log_field;
   logic log_raw_carry;
@@ -216,13 +177,19 @@ module vdf_elem_iter
   logic [ROWS-1:0] row_select;
   elem_r_row_t step_row;
   elem_r_w_t step_term;
+  elem_r_w_t repeat_term;
+  logic repeat_step;
+
+  // Index 1 repeats j = 2 without scaling W, with the digit placed at the units and the row c/10,
+  // which takes the remainder of the small first factor table down to |W| < 0.65.
+  assign repeat_step = i_step && i_index == ITER_INDEX_W'(1);
 
   function automatic logic signed [3:0] row_digit(int row);
     return row < ELEM_R_DIGIT_MAX ? 4'(row - ELEM_R_DIGIT_MAX) : 4'(row - ELEM_R_DIGIT_MAX + 1);
   endfunction
 
   assign row_load  = i_first || i_step;
-  assign row_index = i_first ? ITER_INDEX_W'(2) : i_index + 1'b1;
+  assign row_index = i_first ? ITER_INDEX_W'(1) : i_index + 1'b1;
 
   vdf_elem_row_rom u_row_rom (
       .i_index(4'(row_index)),
@@ -249,28 +216,45 @@ module vdf_elem_iter
     for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_r[r];
     step_term = elem_r_w_t'(step_row);
     step_term[4*(WD-1)+:4] = digit[4] ? 4'(-digit) : (digit == '0 ? 4'd0 : 4'(5'd10 - digit));
+    repeat_term = elem_r_w_t'(step_row);
+    repeat_term[4*(WD-2)+:4] = step_term[4*(WD-1)+:4];
+    repeat_term[4*(WD-1)+:4] = !digit[4] && digit != '0 ? 4'd9 : 4'd0;
   end
 
-  // next remainder
+  // next remainder: one carry-save step shared by every load, and two more for the logarithm
   always_comb begin
+    elem_cs_t  next;
+    elem_acc_t operand;
+    logic      complement;
     w_update = i_add_valid || i_first || i_step || i_log_step;
-    w_sum_nxt = w_sum_r;
-    w_carry_nxt = w_carry_r;
-    if (i_first || i_step || i_log_step) begin
-      w_sum_nxt   = {w_sum_r[W_BITS-5:0], 4'd0};
-      w_carry_nxt = {w_carry_r[WD-2:0], 1'b0};
+    next.digits = elem_acc_t'(w_sum_r);
+    next.carries = ELEM_CS_DIGITS'(w_carry_r);
+    if (i_first || (i_step && !repeat_step) || i_log_step) begin
+      next.digits  = elem_acc_t'({w_sum_r[W_BITS-5:0], 4'd0});
+      next.carries = ELEM_CS_DIGITS'({w_carry_r[WD-2:0], 1'b0});
     end
+
+    operand = elem_acc_t'(i_addend);
+    complement = 1'b0;
     if (i_first) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, first_term, 1'b1);
+      operand = elem_acc_t'(first_term);
+      complement = 1'b1;
+    end else if (repeat_step) begin
+      operand = elem_acc_t'(repeat_term);
     end else if (i_step) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, step_term, 1'b0);
+      operand = elem_acc_t'(step_term);
     end else if (i_log_step) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, wrap_term, !log_negative);
-      {w_carry_nxt, w_sum_nxt} = cs_add_raw(w_sum_nxt, w_carry_nxt, units_term, log_negative);
-      {w_carry_nxt, w_sum_nxt} = cs_add_raw(w_sum_nxt, w_carry_nxt, tens_term, log_negative);
-    end else if (i_add_valid) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, i_addend, 1'b0);
+      operand = elem_acc_t'(wrap_term);
+      complement = !log_negative;
     end
+    next = elem_cs_add(next, operand, complement, complement);
+
+    if (i_log_step) begin
+      next = elem_cs_add(next, elem_acc_t'(units_term), 1'b0, log_negative);
+      next = elem_cs_add(next, elem_acc_t'(tens_term), 1'b0, log_negative);
+    end
+    w_sum_nxt   = next.digits[W_BITS-1:0];
+    w_carry_nxt = next.carries[WD-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -363,7 +347,7 @@ module vdf_elem_iter
 
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      e_index_r <= i_index;
+      e_index_r <= repeat_step ? ITER_INDEX_W'(2) : i_index;
       e_big_r <= digit_magnitude >= 4'd3;
       e_one_r <= digit_magnitude == 4'd1 || digit_magnitude == 4'd4;
       e_two_r <= digit_magnitude == 4'd2 || digit_magnitude == 4'd3;
@@ -507,7 +491,7 @@ module vdf_elem_iter
 
   always_ff @(posedge i_clk) begin
     if (i_first) begin
-      e_sum_r   <= elem_r_e_t'(first_e) << (4 * (ELEM_R_FRAC - 3));
+      e_sum_r   <= elem_r_e_t'(first_e) << (4 * (ELEM_R_FRAC - ELEM_R_FIRST_E_FRAC));
       e_carry_r <= '0;
     end else if (i_correct) begin
       e_sum_r   <= e_resolved;
@@ -528,7 +512,7 @@ module vdf_elem_iter
       (i_index != ITER_INDEX_W'(2) || digit_magnitude <= 4'd1));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> i_index >= ITER_INDEX_W'(2) && i_index <= ITER_INDEX_W'(ELEM_R_ITER_D128));
+      i_step |-> i_index >= ITER_INDEX_W'(1) && i_index <= ITER_INDEX_W'(ELEM_R_ITER_D128));
 
   // the exact integer digit of E stays in its range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,10 +1,9 @@
 module vdf_elem_log
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
+  import vdf_elem_types_pkg::*;
 #(
-    parameter int INDEX_W = 7,
-    parameter int EST_DIGITS = 5,
-    parameter int B_DIGITS = ELEM_R_A_FRAC + 5
+    parameter int INDEX_W = 7
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,85 +11,60 @@ module vdf_elem_log
     input logic                    i_clear,
     input logic                    i_d128,
     input logic                    i_log10,
-    input logic [     INDEX_W-1:0] i_index,
-    input logic [     INDEX_W-1:0] i_sigma,
-    input logic [4*EST_DIGITS-1:0] i_west,
+    input logic      [INDEX_W-1:0] i_index,
+    input logic      [INDEX_W-1:0] i_sigma,
+    input elem_est_t               i_west,
 
     // digit selection and accumulation
-    input  logic                         i_select,
-    input  logic                         i_apply,
-    output logic signed [           4:0] o_digit,
-    input  logic                         i_add_valid,
-    input  logic        [4*B_DIGITS-1:0] i_addend,
-    input  logic                         i_addend_negate,
-    input  logic                         i_init,
-    input  logic                         i_unit,
-    input  logic        [           7:0] i_first_index,
-    input  logic                         i_k_valid,
-    input  logic        [          19:0] i_k_digits,
-    input  logic                         i_k_negative,
+    input  logic               i_select,
+    input  logic               i_apply,
+    output logic signed [ 4:0] o_digit,
+    input  logic               i_add_valid,
+    input  elem_acc_t          i_addend,
+    input  logic               i_addend_negate,
+    input  logic               i_init,
+    input  logic               i_unit,
+    input  logic        [ 7:0] i_first_index,
+    input  logic               i_k_valid,
+    input  logic        [19:0] i_k_digits,
+    input  logic               i_k_negative,
 
     // result
-    input  logic                  i_resolve,
-    input  logic                  i_settle,
-    output logic [4*B_DIGITS-1:0] o_magnitude,
-    output logic                  o_negative
+    input  logic      i_resolve,
+    input  logic      i_settle,
+    output elem_acc_t o_magnitude,
+    output logic      o_negative
 );
 
+  localparam int B_DIGITS = ELEM_B_DIGITS;
   localparam int B_BITS = 4 * B_DIGITS;
+  localparam int EST_DIGITS = ELEM_EST_DIGITS;
   localparam int T_DIGITS = ELEM_R_T_FRAC + 2;
   localparam int PAD_DIGITS = ELEM_R_A_FRAC - ELEM_R_T_FRAC;
   localparam int FILL_DIGITS = B_DIGITS;
   localparam int SHIFT_LIMIT = T_DIGITS + PAD_DIGITS;
   localparam int HALF_UNIT = 500;
-  localparam int HALF_STEPS = 18;
+  localparam int HALF_STEPS = ELEM_HALF_STEPS;
   localparam int SHADOW_FIRST = 4;
-
-  typedef logic [B_BITS-1:0] acc_t;
-
-  // one carry-save step, a subtraction as the nine's complement with the free carry slot set
-  function automatic logic [B_DIGITS+B_DIGITS*4-1:0] cs_add(acc_t sum, logic [B_DIGITS-1:0] carry,
-                                                            acc_t value, logic subtract);
-    acc_t sum_out;
-    logic [B_DIGITS-1:0] carry_out;
-    carry_out = '0;
-    carry_out[0] = subtract;
-    for (int i = 0; i < B_DIGITS; i++) begin
-      logic [4:0] total;
-      logic [3:0] digit;
-      digit = subtract ? 4'd9 - value[4*i+:4] : value[4*i+:4];
-      total = {1'b0, sum[4*i+:4]} + {1'b0, digit} + 5'(carry[i]);
-      if (total >= 5'd10) begin
-        sum_out[4*i+:4] = 4'(total - 5'd10);
-        if (i < B_DIGITS - 1) carry_out[i+1] = 1'b1;
-      end else begin
-        sum_out[4*i+:4] = total[3:0];
-      end
-    end
-    return {carry_out, sum_out};
-  endfunction
 
   // table term times 10^-shift in the accumulator frame, floor of a negative term; a shift past
   // the whole term leaves only the fill
-  function automatic acc_t align(elem_r_t_t term, int shift);
+  function automatic elem_acc_t align(elem_r_t_t term, int shift);
     logic [4*(FILL_DIGITS+T_DIGITS+PAD_DIGITS)-1:0] wide;
     logic [3:0] fill;
     fill = term[4*T_DIGITS-1-:4] >= 4'd5 ? 4'd9 : 4'd0;
     wide = {{FILL_DIGITS{fill}}, term, {PAD_DIGITS{4'd0}}};
-    return acc_t'(wide >> (4 * (shift > SHIFT_LIMIT ? SHIFT_LIMIT : shift)));
+    return elem_acc_t'(wide >> (4 * (shift > SHIFT_LIMIT ? SHIFT_LIMIT : shift)));
   endfunction
 
   // Thresholds are compared against the estimate as unsigned BCD after adding 5 to its top digit,
   // which maps the ten's complement range -50.000 to 49.999 onto 0 to 99999 in order.
-  typedef logic [4*EST_DIGITS-1:0] est_t;
-  typedef logic [HALF_STEPS-1:0][4*EST_DIGITS-1:0] thresholds_t;
-
   function automatic int ceil_tenth(int value);
     return value >= 0 ? (value + 9) / 10 : -(-value / 10);
   endfunction
 
-  function automatic thresholds_t select_thresholds(logic first_step);
-    thresholds_t table_out;
+  function automatic elem_thresholds_t select_thresholds(logic first_step);
+    elem_thresholds_t table_out;
     for (int h = 0; h < HALF_STEPS; h++) begin
       int count;
       int rest;
@@ -105,11 +79,11 @@ module vdf_elem_log
     return table_out;
   endfunction
 
-  localparam thresholds_t SLOW_THR = select_thresholds(1'b0);
-  localparam thresholds_t FIRST_THR = select_thresholds(1'b1);
+  localparam elem_thresholds_t SLOW_THR = select_thresholds(1'b0);
+  localparam elem_thresholds_t FIRST_THR = select_thresholds(1'b1);
 
   // slow selection, -round(West) or the step-2 rule
-  est_t biased_west;
+  elem_est_t biased_west;
   logic [HALF_STEPS-1:0] above;
   logic signed [4:0] slow_digit;
 
@@ -160,10 +134,9 @@ module vdf_elem_log
   assign o_digit = digit_r;
 
   // accumulator B = k ln10 - A (or k - A), 5 integer digits
-  acc_t acc_sum_r;
+  elem_acc_t acc_sum_r;
   logic [B_DIGITS-1:0] acc_carry_r;
-  acc_t acc_sum_nxt;
-  logic [B_DIGITS-1:0] acc_carry_nxt;
+  elem_cs_t acc_nxt;
   logic series;
   logic cube_in_range;
   int term_shift;
@@ -178,13 +151,14 @@ module vdf_elem_log
   // At most four terms per cycle: a product or x, a logarithm term, then the quadratic series
   // term, k or the unit, and the cubic series term. The start terms and the digit terms never
   // meet in one cycle.
-  acc_t term_product;
-  acc_t term_log;
-  acc_t term_extra;
-  acc_t term_cube;
+  elem_acc_t term_product;
+  elem_acc_t term_log;
+  elem_acc_t term_extra;
+  elem_acc_t term_cube;
   logic product_subtract;
   logic log_subtract;
   logic extra_subtract;
+  logic cube_subtract;
 
   // logarithm tables
   elem_r_t_t table_term;
@@ -229,22 +203,24 @@ module vdf_elem_log
     if (i_apply && series) begin
       term_extra = align(quadratic_term, term_shift + int'(i_index));
     end else if (i_init && i_k_valid) begin
-      term_extra = acc_t'(i_k_digits) << (4 * ELEM_R_A_FRAC);
+      term_extra = elem_acc_t'(i_k_digits) << (4 * ELEM_R_A_FRAC);
       extra_subtract = i_k_negative;
     end else if (i_unit) begin
-      term_extra = acc_t'(1) << (4 * ELEM_R_A_FRAC);
+      term_extra = elem_acc_t'(1) << (4 * ELEM_R_A_FRAC);
     end
 
     term_cube = '0;
-    if (i_apply && series && cube_in_range) begin
+    cube_subtract = i_apply && series && cube_in_range;
+    if (cube_subtract) begin
       term_cube = align(cubic_term, term_shift + 2 * int'(i_index));
     end
 
-    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_r, acc_carry_r, term_product, product_subtract);
-    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_log, log_subtract);
-    {acc_carry_nxt, acc_sum_nxt} = cs_add(acc_sum_nxt, acc_carry_nxt, term_extra, extra_subtract);
-    {acc_carry_nxt, acc_sum_nxt} =
-        cs_add(acc_sum_nxt, acc_carry_nxt, term_cube, i_apply && series && cube_in_range);
+    acc_nxt.digits = acc_sum_r;
+    acc_nxt.carries = acc_carry_r;
+    acc_nxt = elem_cs_add(acc_nxt, term_product, product_subtract, product_subtract);
+    acc_nxt = elem_cs_add(acc_nxt, term_log, log_subtract, log_subtract);
+    acc_nxt = elem_cs_add(acc_nxt, term_extra, extra_subtract, extra_subtract);
+    acc_nxt = elem_cs_add(acc_nxt, term_cube, cube_subtract, cube_subtract);
   end
 
   always_ff @(posedge i_clk) begin
@@ -252,17 +228,17 @@ module vdf_elem_log
       acc_sum_r   <= '0;
       acc_carry_r <= '0;
     end else begin
-      acc_sum_r   <= acc_sum_nxt;
-      acc_carry_r <= acc_carry_nxt;
+      acc_sum_r   <= acc_nxt.digits;
+      acc_carry_r <= acc_nxt.carries;
     end
   end
 
   // resolve, then take the magnitude
-  acc_t carry_digits;
-  acc_t resolved;
-  acc_t resolved_r;
-  acc_t negated;
-  acc_t magnitude_r;
+  elem_acc_t carry_digits;
+  elem_acc_t resolved;
+  elem_acc_t resolved_r;
+  elem_acc_t negated;
+  elem_acc_t magnitude_r;
   logic negative_r;
   // both sums wrap modulo the accumulator width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -288,7 +264,7 @@ module vdf_elem_log
       .o_all_nine(resolve_nine)
   );
 
-  acc_t negated_in;
+  elem_acc_t negated_in;
 
   always_comb begin
     for (int i = 0; i < B_DIGITS; i++) negated_in[4*i+:4] = 4'd9 - resolved_r[4*i+:4];
@@ -326,7 +302,7 @@ module vdf_elem_log
       i_apply && series |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
 
   // the digit stays inside -9..9 without clamping
-  function automatic int west_value(est_t west);
+  function automatic int west_value(elem_est_t west);
     int value;
     value = 0;
     for (int i = EST_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(west[4*i+:4]);

@@ -10,6 +10,7 @@ package vdf_elem_pkg;
   localparam int ELEM_R_T_FRAC = 44;
   localparam int ELEM_R_A_FRAC = 47;
   localparam int ELEM_R_SNAP_DIGITS = 4;
+  localparam int ELEM_R_FIRST_E_FRAC = 4;
 
   // iteration counts and table extent
   localparam int ELEM_R_ITER_D64 = 21;

@@ -3,6 +3,7 @@ rtl/vdf_round_pkg.sv
 rtl/vdf_mul_pkg.sv
 rtl/vdf_div_pkg.sv
 rtl/vdf_elem_pkg.sv
+rtl/vdf_elem_types_pkg.sv
 rtl/vdf_reserve.sv
 rtl/vdf_operand_select.sv
 rtl/vdf_issue.sv

@@ -122,18 +122,20 @@ class Trace:
         self.max_w = 0.0
 
 
-# exp and 10^x iteration from W[1]; returns (E, scale) with the value E * 10^(scale - FRAC)
+# exp and 10^x iteration from W[1]; returns (E, scale) with the value E * 10^(scale - FRAC). The
+# first factor comes from the integer part of W[1] read from four positions, and step 1 repeats
+# j = 2 without scaling W, with a digit of -5 to 5 and the row c/10.
 def antilog_iterate(ws, wh, scale, precision, trace):
-    index = signed(W.leading(ws, wh, 3) % 1000, 1000)
-    e2, term = pkg.FIRST.get(index, (1000, 0))
+    index = signed(W.leading(ws, wh, 4) % 10000 // 100, 100)
     assert index in pkg.FIRST, index
+    factor, term = pkg.FIRST[index]
     ws, wh = W.shift_left(ws, wh)
     ws, wh = W.add(ws, wh, W.pack(term), True)
-    top, low = divmod(e2 * 10 ** (pkg.FRAC - 3), L.modulus)
+    top, low = divmod(factor * 10 ** (pkg.FRAC - pkg.FIRST_E_FRAC), L.modulus)
     es, eh = L.pack(low), 0
 
     last = pkg.ITER_D128 if precision == 34 else pkg.ITER_D64
-    for j in range(2, last + 1):
+    for j in range(1, last + 1):
         field = W.leading(ws, wh, 3) % 1000
         integer = field // 10
         if integer >= 50:
@@ -142,9 +144,12 @@ def antilog_iterate(ws, wh, scale, precision, trace):
         assert abs(digit) <= (1 if j == 2 else pkg.DIGIT_MAX), (j, digit)
         if j > 3:
             trace.max_w = max(trace.max_w, abs(signed(W.value(ws, wh), W.modulus)) / 10 ** pkg.FRAC)
-        ws, wh = W.shift_left(ws, wh)
-        ws, wh = W.add(ws, wh, W.pack(step_term(j, digit)), False)
-        es, eh, top = e_step(es, eh, top, digit, j)
+        if j == 1:
+            ws, wh = W.add(ws, wh, W.pack(repeat_term(digit)), False)
+        else:
+            ws, wh = W.shift_left(ws, wh)
+            ws, wh = W.add(ws, wh, W.pack(step_term(j, digit)), False)
+        es, eh, top = e_step(es, eh, top, digit, max(j, 2))
 
     remainder = signed(W.value(ws, wh), W.modulus)
     e_value = (top * L.modulus + L.unpack(es) + L.unpack(eh) + remainder // 10 ** (last + 1)) % E_MOD
@@ -158,6 +163,13 @@ def step_term(j, digit):
         return 0
     row = pkg.ROW[(min(j, pkg.SERIES_FIRST), digit)] // 10 ** max(0, j - pkg.SERIES_FIRST)
     return (-digit % 10) * 10 ** (pkg.FRAC + 1) + row
+
+
+# the repeated step: -e at the units digit, ten's complement modulo 100, and the row c/10
+def repeat_term(digit):
+    if digit == 0:
+        return 0
+    return (-digit % 100) * 10 ** pkg.FRAC + pkg.ROW[(1, digit)]
 
 
 # Carry-save E step: S + H + e (S + H) 10^-j with e split into 0 or 5 and a digit in -2..2. The

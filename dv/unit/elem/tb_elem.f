@@ -1,5 +1,6 @@
 rtl/vdf_pkg.sv
 rtl/vdf_elem_pkg.sv
+rtl/vdf_elem_types_pkg.sv
 rtl/vdf_bcd_add.sv
 rtl/vdf_elem_k_rom.sv
 rtl/vdf_elem_first_rom.sv
