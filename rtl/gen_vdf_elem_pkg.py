@@ -117,18 +117,24 @@ def log_of(kind, value):
     return log10(value) if kind else CTX.ln(value)
 
 
+# The digit reaches -9 to 9 only at j = 2. W[2] stays below 10, so |W[3]| < 5.47 and every later
+# digit lies in -5 to 5, and the tables hold only those.
+def log_digits(j):
+    return range(-9, 10) if j == 2 else range(-DIGIT_MAX, DIGIT_MAX + 1)
+
+
 TBL = {(kind, j, e): fixed(Decimal(10) ** j * log_of(kind, 1 + Decimal(e) / Decimal(10) ** j),
                            T_FRAC, T_DIGITS, ROUND_HALF_UP)
-       for kind in (0, 1) for j in range(2, J_TABLE + 1) for e in range(-9, 10)}
+       for kind in (0, 1) for j in range(2, J_TABLE + 1) for e in log_digits(j)}
 LIN = {(kind, e): fixed(CTX.divide(Decimal(e), LN10) if kind else Decimal(e), T_FRAC, T_DIGITS,
                         ROUND_HALF_UP)
-       for kind in (0, 1) for e in range(-9, 10)}
+       for kind in (0, 1) for e in log_digits(3)}
 QUAD = {(kind, e): fixed(CTX.divide(Decimal(e * e) / 2, LN10) if kind else Decimal(e * e) / 2,
                          T_FRAC, T_DIGITS, ROUND_HALF_UP)
-        for kind in (0, 1) for e in range(-9, 10)}
+        for kind in (0, 1) for e in log_digits(3)}
 CUBE = {(kind, e): fixed(CTX.divide(Decimal(e ** 3) / 3, LN10 if kind else 1), T_FRAC, T_DIGITS,
                          ROUND_HALF_UP)
-        for kind in (0, 1) for e in range(-9, 10)}
+        for kind in (0, 1) for e in log_digits(3)}
 
 
 # log first factor by the leading digits d1 d2 of m0 = 0.d1 d2 ..., where m = m0 for d1 >= 5
@@ -142,7 +148,7 @@ def log_factors():
             c1 = Decimal(1)
         else:
             c1 = Context(prec=3).plus(1 / ((low + high) / 2))
-        assert -5.2 < 100 * (low * c1 - 1) and 100 * (high * c1 - 1) < 10.5
+        assert -5.2 < 100 * (low * c1 - 1) and 100 * (high * c1 - 1) <= 10
         factors[index] = c1
     return factors
 

@@ -148,6 +148,12 @@ module vdf_elem_log
   // otherwise add a unit of B at every step with a negative digit.
   assign cube_in_range = term_shift + 2 * int'(i_index) < SHIFT_LIMIT;
 
+  // A negative result starts one unit of B low, so that the nine's complement of B is its
+  // magnitude. The result is negative when k < 0, or k = 0 and m lies below one.
+  logic result_negative;
+
+  assign result_negative = i_k_negative || (i_k_digits == '0 && i_first_index[7:4] >= 4'd5);
+
   // At most four terms per cycle: a product or x, a logarithm term, then the quadratic series
   // term, k or the unit, and the cubic series term. The start terms and the digit terms never
   // meet in one cycle.
@@ -211,7 +217,9 @@ module vdf_elem_log
 
     term_cube = '0;
     cube_subtract = i_apply && series && cube_in_range;
-    if (cube_subtract) begin
+    if (i_init && result_negative) begin
+      term_cube = {B_DIGITS{4'd9}};
+    end else if (cube_subtract) begin
       term_cube = align(cubic_term, term_shift + 2 * int'(i_index));
     end
 
@@ -240,12 +248,10 @@ module vdf_elem_log
   elem_acc_t negated;
   elem_acc_t magnitude_r;
   logic negative_r;
-  // both sums wrap modulo the accumulator width
+  // the sum wraps modulo the accumulator width
   /* verilator lint_off UNUSEDSIGNAL */
   logic resolve_carry;
   logic resolve_nine;
-  logic negate_carry;
-  logic negate_nine;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -264,22 +270,10 @@ module vdf_elem_log
       .o_all_nine(resolve_nine)
   );
 
-  elem_acc_t negated_in;
-
+  // magnitude of a negative B, which started one unit low
   always_comb begin
-    for (int i = 0; i < B_DIGITS; i++) negated_in[4*i+:4] = 4'd9 - resolved_r[4*i+:4];
+    for (int i = 0; i < B_DIGITS; i++) negated[4*i+:4] = 4'd9 - resolved_r[4*i+:4];
   end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(B_DIGITS)
-  ) u_negate (
-      .i_x       (negated_in),
-      .i_y       ('0),
-      .i_carry   (1'b1),
-      .o_sum     (negated),
-      .o_carry   (negate_carry),
-      .o_all_nine(negate_nine)
-  );
 
   always_ff @(posedge i_clk) begin
     if (i_resolve) resolved_r <= resolved;
@@ -297,9 +291,10 @@ module vdf_elem_log
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_apply, i_init, i_unit}));
 
-  // the cubic entries overflow their two integer digits from |e| = 6
+  // The cubic entries overflow their two integer digits from |e| = 6, and the tables hold only
+  // the digits -5 to 5 beyond j = 2.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apply && series |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
+      i_apply && i_index != INDEX_W'(2) |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
 
   // the digit stays inside -9..9 without clamping
   function automatic int west_value(elem_est_t west);

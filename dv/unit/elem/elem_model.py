@@ -286,6 +286,9 @@ def logarithm(kind, norm, adj, precision, trace):
         if precision == 34:
             product += abs(k) * pkg.LN10_LO // 10 ** (67 - pkg.A_FRAC)
         acc += product if k > 0 else -product
+    # a result below zero starts one unit low, so that its nine's complement is its magnitude
+    if k < 0 or (k == 0 and not above_one):
+        acc -= 1
 
     ws, wh = 0, 0
     if c1_one:
@@ -331,7 +334,7 @@ def logarithm(kind, norm, adj, precision, trace):
 
     acc %= B_MOD
     negative = acc >= B_MOD // 2
-    magnitude = (B_MOD - acc) % B_MOD if negative else acc
+    magnitude = B_MOD - 1 - acc if negative else acc
     return negative, magnitude, -(pkg.A_FRAC + sigma)
 
 
