@@ -2,7 +2,8 @@
 import argparse
 import shutil
 import subprocess
-from decimal import Context, Decimal, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP, getcontext
+from decimal import (Context, Decimal, ROUND_CEILING, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP,
+                     getcontext)
 from pathlib import Path
 
 # Every intermediate is kept at 160 digits, the thread context included, because a product
@@ -107,6 +108,11 @@ def row_term(j, e):
     return fixed(value, FRAC, FRAC, ROUND_HALF_EVEN)
 
 
+# the row of step j: the table up to SERIES_FIRST, and the series term shifted down beyond it
+def row_value(j, e):
+    return ROW[(min(j, SERIES_FIRST), e)] // 10 ** max(0, j - SERIES_FIRST)
+
+
 ROW = {(j, e): row_term(j, e)
        for j in range(1, SERIES_FIRST + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
        if e and (j != 2 or abs(e) == 1)}
@@ -138,22 +144,34 @@ CUBE = {(kind, e): fixed(CTX.divide(Decimal(e ** 3) / 3, LN10 if kind else 1), T
 
 
 # log first factor by the leading digits d1 d2 of m0 = 0.d1 d2 ..., where m = m0 for d1 >= 5
-# and m = 10 m0 otherwise: three significant digits of the reciprocal of the interval centre
+# and m = 10 m0 otherwise. The factors are shared among neighbouring intervals: going up in m, each
+# new factor is the smallest three-digit c1 that keeps W[2] = 100 (m c1 - 1) above -5.2 at the
+# bottom of the first interval not yet covered, and it serves every interval up to the last where
+# W[2] stays at 10 or below.
+def log_interval(index):
+    low = Decimal(index) / 100 if index >= 50 else Decimal(index) / 10
+    return low, low + (Decimal("0.01") if index >= 50 else Decimal("0.1"))
+
+
 def log_factors():
-    factors = {}
-    for index in range(LOG_INDEX_LOW, LOG_INDEX_HIGH + 1):
-        low = Decimal(index) / 100 if index >= 50 else Decimal(index) / 10
-        high = low + (Decimal("0.01") if index >= 50 else Decimal("0.1"))
-        if index in LOG_ONE_INDEX:
-            c1 = Decimal(1)
-        else:
-            c1 = Context(prec=3).plus(1 / ((low + high) / 2))
-        assert -5.2 < 100 * (low * c1 - 1) and 100 * (high * c1 - 1) <= 10
+    order = sorted((index for index in range(LOG_INDEX_LOW, LOG_INDEX_HIGH + 1)
+                    if index not in LOG_ONE_INDEX), key=lambda index: log_interval(index)[0])
+    factors = {index: Decimal(1) for index in LOG_ONE_INDEX}
+    c1 = None
+    for index in order:
+        low, high = log_interval(index)
+        if c1 is None or not (100 * (low * c1 - 1) > Decimal("-5.2") and
+                              100 * (high * c1 - 1) <= 10):
+            c1 = (Decimal("0.948") / low).quantize(Decimal("0.001"), rounding=ROUND_CEILING)
+            c1 = Context(prec=3, rounding=ROUND_CEILING).plus(c1)
+        assert -5.2 < 100 * (low * c1 - 1) and 100 * (high * c1 - 1) <= 10, index
         factors[index] = c1
     return factors
 
 
 LOG_C1 = log_factors()
+LOG_FACTORS = sorted(set(LOG_C1.values()))
+LOG_FACTOR_NUMBER = {index: LOG_FACTORS.index(c1) for index, c1 in LOG_C1.items()}
 LOG_C1_OPERAND = {index: int(c1 * Decimal(10) ** 16) for index, c1 in LOG_C1.items()}
 LOG_FIRST = {(kind, index): fixed(log_of(kind, c1), T_FRAC, T_DIGITS, ROUND_HALF_UP)
              for kind in (0, 1) for index, c1 in LOG_C1.items()}
@@ -274,6 +292,51 @@ def render_module(name, ports, cases, key=("i_index",)):
     return "\n".join(lines) + "\n"
 
 
+# The first factor of the logarithm in two steps: the interval index selects the number of a
+# shared factor, and the number selects the factor or its logarithm.
+def render_factor_module(name, outputs, functions, extra_inputs=()):
+    lines = []
+    w = lines.append
+    w(HEADER)
+    w(f"module {name}")
+    w("  import vdf_elem_pkg::*;")
+    w("(")
+    ports = [*extra_inputs, ("input", "logic [7:0]", "i_index"), *outputs]
+    for number, (direction, kind, port) in enumerate(ports):
+        end = "," if number < len(ports) - 1 else ""
+        w(f"    {direction} {kind} {port}{end}")
+    w(");")
+    w("")
+    w("  function automatic logic [4:0] factor_number(logic [7:0] index);")
+    w("    case (index)")
+    for index, number in sorted(LOG_FACTOR_NUMBER.items()):
+        w("      8'h%02d: return 5'd%d;" % (index, number))
+    w("      default: return '0;")
+    w("    endcase")
+    w("  endfunction")
+    for _, function, kind, entries in functions:
+        w("")
+        w(f"  function automatic {kind} {function}(logic [4:0] number);")
+        w("    case (number)")
+        for label, value in entries:
+            w(f"      {label}: return {value};")
+        w("      default: return '0;")
+        w("    endcase")
+        w("  endfunction")
+    w("")
+    w("  logic [4:0] number;")
+    for output, _, kind, _ in functions:
+        if not output.startswith("o_"):
+            w(f"  {kind} {output};")
+    w("")
+    w("  assign number = factor_number(i_index);")
+    for output, function, _, _ in functions:
+        w(f"  assign {output} = {function}(number);")
+    w("")
+    w("endmodule")
+    return "\n".join(lines) + "\n"
+
+
 def row_digit(row):
     return row - DIGIT_MAX if row < DIGIT_MAX else row - DIGIT_MAX + 1
 
@@ -290,10 +353,12 @@ def render_tables():
          ("o_term", [("8'h%02d" % (i % 100), bcd(term, W_DIGITS)) for i, (_, term) in first],
           "'0")])
 
-    rows = [("{4'd%d, 4'h%x}" % (j, e % 16), bcd(term, FRAC)) for (j, e), term in sorted(ROW.items())]
+    rows = [("{6'd%d, 4'h%x}" % (j, e % 16), bcd(row_value(j, e), FRAC))
+            for j in range(1, ITER_D128 + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
+            if (min(j, SERIES_FIRST), e) in ROW]
     text = render_module(
         "vdf_elem_row_rom",
-        [("input", "logic [3:0]", "i_index"), ("input", "logic signed [3:0]", "i_digit"),
+        [("input", "logic [5:0]", "i_index"), ("input", "logic signed [3:0]", "i_digit"),
          ("output", "elem_r_row_t", "o_row")],
         [("o_row", rows, "'0")], key=("i_index", "i_digit"))
     body = text.split("  assign o_row")[0]
@@ -322,19 +387,25 @@ def render_tables():
          ("output", "elem_r_t_t", "o_linear"), ("output", "elem_r_t_t", "o_quadratic"),
          ("output", "elem_r_t_t", "o_cubic")], series, key=("i_log10", "i_digit"))
 
-    modules["vdf_elem_c1_rom"] = render_module(
-        "vdf_elem_c1_rom",
-        [("input", "logic [7:0]", "i_index"), ("output", "logic [67:0]", "o_c1")],
-        [("o_c1", [("8'h%02d" % index, "68'h%017d" % operand)
-                   for index, operand in sorted(LOG_C1_OPERAND.items())], "'0")])
+    modules["vdf_elem_c1_rom"] = render_factor_module(
+        "vdf_elem_c1_rom", [("output", "logic [67:0]", "o_c1")],
+        [("o_c1", "c1", "logic [67:0]", [("5'd%d" % number, "68'h%017d" % int(c1 * 10 ** 16))
+                                         for number, c1 in enumerate(LOG_FACTORS)])])
 
-    modules["vdf_elem_log_first_rom"] = render_module(
-        "vdf_elem_log_first_rom",
-        [("input", "logic", "i_log10"), ("input", "logic [7:0]", "i_index"),
-         ("output", "elem_r_t_t", "o_term")],
-        [("o_term", [("{1'b%d, 8'h%02d}" % (kind, index), bcd(term, T_DIGITS))
-                     for (kind, index), term in sorted(LOG_FIRST.items())], "'0")],
-        key=("i_log10", "i_index"))
+    first = []
+    for kind in (0, 1):
+        terms = [("5'd%d" % number, bcd(fixed(log_of(kind, c1), T_FRAC, T_DIGITS, ROUND_HALF_UP),
+                                        T_DIGITS)) for number, c1 in enumerate(LOG_FACTORS)]
+        name = "log10" if kind else "ln"
+        first.append((f"term_{name}", f"{name}_term", "elem_r_t_t", terms))
+    text = render_factor_module(
+        "vdf_elem_log_first_rom", [("output", "elem_r_t_t", "o_term")],
+        [(output, function, kind, terms) for output, function, kind, terms in first],
+        extra_inputs=[("input", "logic", "i_log10")])
+    modules["vdf_elem_log_first_rom"] = text.replace(
+        "  assign term_ln = ln_term(number);\n  assign term_log10 = log10_term(number);\n",
+        "  assign o_term = i_log10 ? log10_term(number) : ln_term(number);\n").replace(
+        "  elem_r_t_t term_ln;\n  elem_r_t_t term_log10;\n", "")
 
     modules["vdf_elem_k_rom"] = render_module(
         "vdf_elem_k_rom",

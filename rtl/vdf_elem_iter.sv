@@ -167,13 +167,10 @@ module vdf_elem_iter
     end
   end
 
-  // Rows of the next step are loaded while this step runs, so the digit only selects one. The
-  // term 10 e goes to the tens digit as -e modulo 10 and the row fraction c is added.
-  elem_r_row_t row_r[ROWS];
-  elem_r_row_t row_nxt[ROWS];
+  // The rows of the step come from the table by the index register alone, so they settle while
+  // the digit is chosen, and the digit only selects one. The term 10 e goes to the tens digit as
+  // -e modulo 10 and the row fraction c is added.
   elem_r_rows_t row_table;
-  logic [ITER_INDEX_W-1:0] row_index;
-  logic row_load;
   logic [ROWS-1:0] row_select;
   elem_r_row_t step_row;
   elem_r_w_t step_term;
@@ -188,32 +185,15 @@ module vdf_elem_iter
     return row < ELEM_R_DIGIT_MAX ? 4'(row - ELEM_R_DIGIT_MAX) : 4'(row - ELEM_R_DIGIT_MAX + 1);
   endfunction
 
-  assign row_load  = i_first || i_step;
-  assign row_index = i_first ? ITER_INDEX_W'(1) : i_index + 1'b1;
-
   vdf_elem_row_rom u_row_rom (
-      .i_index(4'(row_index)),
+      .i_index(6'(i_index)),
       .o_rows (row_table)
   );
 
   always_comb begin
-    for (int r = 0; r < ROWS; r++) begin
-      if (row_index <= ITER_INDEX_W'(ELEM_R_SERIES_FIRST)) begin
-        row_nxt[r] = row_table[r];
-      end else begin
-        row_nxt[r] = row_r[r] >> 4;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (row_load) row_r <= row_nxt;
-  end
-
-  always_comb begin
     for (int r = 0; r < ROWS; r++) row_select[r] = digit == 5'(row_digit(r));
     step_row = '0;
-    for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_r[r];
+    for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_table[r];
     step_term = elem_r_w_t'(step_row);
     step_term[4*(WD-1)+:4] = digit[4] ? 4'(-digit) : (digit == '0 ? 4'd0 : 4'(5'd10 - digit));
     repeat_term = elem_r_w_t'(step_row);
@@ -271,27 +251,11 @@ module vdf_elem_iter
   elem_r_w_t w_carry_digits;
   elem_r_w_t w_resolved;
   elem_r_w_t w_final_r;
-  // the remainder wraps modulo its width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic w_carry_out;
-  logic w_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     w_carry_digits = '0;
     for (int i = 0; i < WD; i++) w_carry_digits[4*i] = w_carry_r[i];
   end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(WD)
-  ) u_w_resolve (
-      .i_x       (w_sum_r),
-      .i_y       (w_carry_digits),
-      .i_carry   (1'b0),
-      .o_sum     (w_resolved),
-      .o_carry   (w_carry_out),
-      .o_all_nine(w_all_nine)
-  );
 
   always_ff @(posedge i_clk) begin
     if (i_settle) w_final_r <= w_resolved;
@@ -445,11 +409,6 @@ module vdf_elem_iter
   elem_r_e_t resolve_sum;
   elem_r_e_t resolve_carry;
   elem_r_e_t e_resolved;
-  // the sum wraps modulo the register width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      e_carry_out;
-  logic      e_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     elem_r_e_t sum_digits;
@@ -470,16 +429,30 @@ module vdf_elem_iter
     end
   end
 
+  // One carry chain resolves W after the last digit and E in the correction cycle. Both sums
+  // wrap modulo their register width.
+  elem_r_w_t resolve_x;
+  elem_r_w_t resolve_y;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      resolve_carry_out;
+  logic      resolve_all_nine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign resolve_x = i_settle ? w_sum_r : elem_r_w_t'(resolve_sum);
+  assign resolve_y = i_settle ? w_carry_digits : elem_r_w_t'(resolve_carry);
+
   vdf_bcd_add #(
-      .NUM_DIGITS(ED)
-  ) u_e_add (
-      .i_x       (resolve_sum),
-      .i_y       (resolve_carry),
+      .NUM_DIGITS(WD)
+  ) u_resolve (
+      .i_x       (resolve_x),
+      .i_y       (resolve_y),
       .i_carry   (1'b0),
-      .o_sum     (e_resolved),
-      .o_carry   (e_carry_out),
-      .o_all_nine(e_all_nine)
+      .o_sum     (w_resolved),
+      .o_carry   (resolve_carry_out),
+      .o_all_nine(resolve_all_nine)
   );
+
+  assign e_resolved = elem_r_e_t'(w_resolved);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
