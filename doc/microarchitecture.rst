@@ -588,7 +588,7 @@ vdf_elem
 
 vdf_elem computes exp, ln, log10 and 10^x for one operation at a time. It works on a digit recurrence that retires one decimal digit per cycle, with the selection by rounding of A New Decimal Antilogarithmic Converter, section III. The range reduction and the first factor of the logarithm need products wider than the unit holds, and these are computed on borrowed passes of the vdf_mul array. The result is held until vdf_issue grants a round entry slot, as for the divider.
 
-The unit is split into five modules. vdf_elem holds the operation, the sequencer, the exponent estimate of exp, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W, the row registers of the antilogarithm and the product E. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. Each constant table is a module of its own, so that it can be synthesized and measured alone.
+The unit is split into five modules. vdf_elem holds the operation, the sequencer, the exponent estimate of exp, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W, the row selection of the antilogarithm and the product E. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. Each constant table is a module of its own, so that it can be synthesized and measured alone.
 
 .. list-table:: Constant tables
    :header-rows: 1
@@ -601,7 +601,7 @@ The unit is split into five modules. vdf_elem holds the operation, the sequencer
      - first factor of the antilogarithm and 100 times its logarithm, 35 entries
    * - vdf_elem_row_rom
      - vdf_elem_iter
-     - row fractions c of the antilogarithm for j = 1 to 14, ten digits at a time
+     - row fractions c of the antilogarithm for j = 1 to 39, ten digits at a time
    * - vdf_elem_log_rom
      - vdf_elem_log
      - logarithm terms for j = 2 to 14, both functions
@@ -610,10 +610,10 @@ The unit is split into five modules. vdf_elem holds the operation, the sequencer
      - linear, quadratic and cubic series terms, both functions
    * - vdf_elem_log_first_rom
      - vdf_elem_log
-     - logarithm of the first factor c1, both functions
+     - logarithm of the first factor c1, 19 factors for each function
    * - vdf_elem_c1_rom
      - vdf_elem_arg
-     - first factor c1 as a pass operand
+     - first factor c1 as a pass operand, by the two leading digits of m
    * - vdf_elem_k_rom
      - vdf_elem, six instances
      - multiples of 0.434294 for the exponent estimate
@@ -635,10 +635,6 @@ The widths, iteration counts and pass constants are in ``vdf_elem_pkg``. It and 
      - 1 integer, 44 fraction
      - fraction as BCD sum digits and one carry bit per digit, integer digit exact in two's complement (-1 to 2)
      - product of the antilogarithm factors, plain BCD after the correction cycle
-   * - row
-     - 44 fraction, ten rows
-     - plain BCD
-     - fraction c of the antilogarithm term of the next step, one row for each digit from -5 to 5 except 0
    * - B
      - 5 integer, 47 fraction
      - BCD sum digits and one carry bit per digit
@@ -665,13 +661,13 @@ W starts as W[1] = 10m. The integer part i of W[1], read from its four leading p
 
     W[j+1] = 10 W[j] - 10 e_j + c_j(e_j), with c_j(e) = 10 e - 10^(j+1) ln(1 + e 10^-j)
 
-The digit term enters the tens digit as -e_j modulo 10, and c_j, a fraction below 0.13, comes from ten row registers, one for each digit from -5 to 5 except 0. The index of the next step is known a cycle ahead, so its rows are loaded while the current step runs and the digit only selects one of them. Rows up to j = 14 are read from a table indexed by j, where row 14 holds the series term e^2 10^-13 / 2, and every later row is the previous one shifted right by one digit. The step is one carry-save addition, so W needs no carry chain.
+The digit term enters the tens digit as -e_j modulo 10, and c_j, a fraction below 0.13, comes from the row table, which gives ten rows at once, one for each digit from -5 to 5 except 0. The table is addressed by the index register alone, so its rows settle while the digit is chosen, and the digit only selects one of them. Rows up to j = 14 hold c_j, row 14 holds the series term e^2 10^-13 / 2, and every later row is that term shifted right by one digit per step, a pattern of at most three digits whose place the table decodes. The step is one carry-save addition, so W needs no carry chain.
 
 The repeated step at index 1 computes W' = W[2] - e + c_2(e)/10, which is the step of j = 2 divided by ten. It leaves W unshifted, places -e at the units digit with the tens digit as its sign, and takes row 1 of the table, which holds c_2(e)/10 for the digits -5 to 5. c_2(e) itself reaches 1.29 at e = -5 and would not fit the row fraction. E takes the factor (1 + e 10^-2) as in any step of j = 2. Every load of W (argument, products, the first factor and the digit steps) shares one carry-save step, whose operand is selected by the step.
 
 E follows one cycle behind with E[j+1] = E[j] + e_j E[j] 10^-j. E is held in carry-save form, because a 45-digit carry chain after the shift by j and the multiples did not fit the cycle (-285 ps in ``make synth``), although the adder was already a prefix network. The 44 fraction digits hold a sum digit and a carry bit each. The integer digit T is held as an exact signed number, because it reads -1 while a carry is still pending in the fraction, and a digit kept modulo 10 would then read 9 and spoil the multiple. The step adds to the sum digits and carry bits four vectors shifted right by j: 0 or 5 times the sum digits, a multiple in {-2 to 2} of them, e_j times the carry bits, and the two digits of e_j T placed at 10^(44-j). The multiples of the sum digits keep one digit below the cut, so each is the exact multiple truncated. A negated vector is added as its nine's complement with a unit at the last digit and lowers T by one. The six vectors are summed digit by digit (at most 50), and the tens of each column are added to the units of the next. That position sum (at most 14) is split once more into a sum digit and a carry bit into the position above, so the stored form holds. The digit is decoded into these selections as it is chosen, so the E step starts from registers.
 
-After the last digit W is resolved. The correction cycle adds W[J+1] 10^-(J+1), the sum digits and the carry bits of E in one 3:2 step and one 45-digit carry chain, which leaves E in plain BCD and removes the residual for results near one. The result is E 10^k.
+After the last digit W is resolved. The correction cycle adds W[J+1] 10^-(J+1), the sum digits and the carry bits of E in one 3:2 step and one carry chain, which leaves E in plain BCD and removes the residual for results near one. W and E take the same 46-digit carry chain in these two cycles. The result is E 10^k.
 
 J is 21 in decimal64 and 39 in decimal128. The sequencer counts the index from 1, the repeated step, to J.
 
@@ -680,7 +676,7 @@ Exp of an argument of decimal128 with ``|x|`` below 10^-20 is taken as the sum 1
 Logarithm
 ~~~~~~~~~
 
-The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in [-5.2, 10.5]. The generated c1 table keeps W[2] below 10.0, where the first selection gives at most 9. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it. The decode cycle only registers k and loads the pass list. B takes -ln c1 and k in the next cycle, which is the first cycle of the wait for the first-factor product, and when c1 is one m - 1 is placed into W in the same cycle.
+The coefficient is normalized to m in [0.5, 5) with x = m 10^k. The two leading digits select a first factor c1 with at most three significant digits, and one pass forms M[2] = m c1, so that W[2] = 100 (M[2] - 1) lies in (-5.2, 10.0]. The 84 intervals of m share 18 factors besides 1, so the table of their logarithms has 19 entries for each function. When c1 is one the pass is skipped. B starts at -ln c1 (or -log10 c1), and the products k ln10 (one pass, two in decimal128) or k itself are added to it. The decode cycle only registers k and loads the pass list. B takes -ln c1 and k in the next cycle, which is the first cycle of the wait for the first-factor product, and when c1 is one m - 1 is placed into W in the same cycle.
 
 Each digit updates W[j+1] = 10 (W[j] + e_j) + e_j W[j] 10^(1-j) in three carry-save steps. W is shifted right by j-1 digits straight from its register, so the shift does not wait for the digit. Each shifted sum digit plus its carry bit (0 to 10) and e_j index a product table, which gives the units and the tens digit of the multiple, already as nine's complements for a negative digit. The first step adds the correction -e_j 10^(3-j) when the sum of W has wrapped past 50, which is read from the tens position of W alone, the second adds the units vector with 10 e_j in its top digit, and the third adds the tens vector. B takes 10^j ln(1 + e_j 10^-j), shifted right by j - sigma, from a table up to j = 14 (j = 8 in decimal64), and from the three series terms e, -e^2 10^-j / 2 and e^3 10^-2j / 3 (divided by ln10 for log10) beyond. B adds at most four terms in a cycle, each in one carry-save step: a product, the table or linear term, the quadratic term and the cubic term.
 
@@ -870,10 +866,6 @@ Registers
      - 1, exact, -1 to 2
      - 44
      - carry-save, one BCD sum digit and one carry bit per position, resolved once after the last step
-   * - antilogarithm rows
-     - 0
-     - 44
-     - constant c_j(e) for the next step, rounded to nearest even, or the series term
    * - B, logarithm accumulator
      - 5, ten's complement
      - 47
@@ -883,7 +875,7 @@ Registers
      - 44
      - constant, rounded to nearest
 
-W and the rows are the only registers in the digit-selection loop. E follows W one digit step behind and has no carry chain in its step. E keeps 44 fraction digits for a result of at most 34, and B keeps 47.
+W is the only register in the digit-selection loop of the antilogarithm, and the rows come from the table by the index register. E follows W one digit step behind and has no carry chain in its step. E keeps 44 fraction digits for a result of at most 34, and B keeps 47.
 
 Antilogarithm
 ~~~~~~~~~~~~~
@@ -942,7 +934,7 @@ E starts at E[2] and takes E[j+1] = E[j] + e_j E[j] 10^-j, with e_j split into 0
 Logarithm
 ~~~~~~~~~
 
-The normalized coefficient gives x = m 10^k with m in [0.5, 5), so that ln m and k ln 10 never cancel for k != 0. A first factor c1 with three significant digits close to 1/m, indexed by the two leading coefficient digits, is applied by one borrowed pass of m times c1, and W[2] = 100 (m c1 - 1) lies in (-5.2, 10.5). c1 is 1 for m in [0.95, 1.1), where the pass is skipped. The accumulator starts at B = k ln 10 - ln c1 for ln, with k ln 10 from one pass in decimal64 and two in decimal128, and at B = k - log10 c1 for log10, which needs no pass.
+The normalized coefficient gives x = m 10^k with m in [0.5, 5), so that ln m and k ln 10 never cancel for k != 0. A first factor c1 close to 1/m, indexed by the two leading coefficient digits, is applied by one borrowed pass of m times c1, and W[2] = 100 (m c1 - 1) lies in (-5.2, 10.0]. c1 is 1 for m in [0.95, 1.1), where the pass is skipped. Going up in m, the generator takes for the lowest interval not yet served the smallest three-digit c1 with W[2] above -5.2 at its bottom, and keeps it for every following interval whose top still gives W[2] <= 10. This gives 18 factors from 0.198 to 1.90 besides 1, and the generator checks the bound for every interval. The accumulator starts at B = k ln 10 - ln c1 for ln, with k ln 10 from one pass in decimal64 and two in decimal128, and at B = k - log10 c1 for log10, which needs no pass.
 
 Each step multiplies M = 1 + W 10^-j by (1 + e_j 10^-j) and subtracts the logarithm of that factor from B.
 

@@ -30,6 +30,7 @@ module vdf_elem_final
   localparam int LEAD_W = 6;
   localparam int EMIN_D64 = QMIN_D64 + DIGITS_D64 - 1;
   localparam int EMIN_D128 = QMIN_D128 + DIGITS - 1;
+  localparam int WINDOW_DIGITS = RND_DIGITS + ELEM_R_SNAP_DIGITS - 2;
 
   int precision;
 
@@ -100,17 +101,16 @@ module vdf_elem_final
 
   assign emin = i_ctl.d128 ? EMIN_D128 : EMIN_D64;
 
+  // The value is shifted once so that the snap window (digits p+1 to p+4) lies at the bottom,
+  // and the kept digits sit above it.
+  logic [4*WINDOW_DIGITS-1:0] window;
+
   always_comb begin
     lead = int'(lead_r);
     if (int'(lead_r) < B_DIGITS - 1 && biased_r[4*(int'(lead_r)+1)+:4] != 4'd0) lead = lead + 1;
-    snap = directed;
-    for (int i = 0; i < B_DIGITS; i++) begin
-      if (i >= lead - precision - ELEM_R_SNAP_DIGITS + 1 && i <= lead - precision &&
-          biased_r[4*i+:4] != 4'd0) begin
-        snap = 1'b0;
-      end
-    end
-    kept = rcoef_t'(biased_r >> (4 * (lead - precision - 1)));
+    window = (4 * WINDOW_DIGITS)'(biased_r >> (4 * (lead - precision - ELEM_R_SNAP_DIGITS + 1)));
+    snap   = directed && window[4*ELEM_R_SNAP_DIGITS-1:0] == '0;
+    kept   = rcoef_t'(window >> (4 * (ELEM_R_SNAP_DIGITS - 2)));
     for (int i = 0; i < RND_DIGITS; i++) begin
       if (i >= precision + 2 || (snap && i < 2)) kept[4*i+:4] = 4'd0;
     end
