@@ -1001,7 +1001,7 @@ The first neglected term of the series is e^4 10^-3j / 4, and B takes the term a
 
 The cubic term is left out of a step once its shift in B, 3j - sigma, reaches 49 (the 47 fraction digits of B and the 2 integer digits of the entry), because it then lies wholly below the last digit of B. Its floor would add one unit of B at every step with a negative digit and, for results next to a rounding midpoint, push them over it. Leaving it out loses less than one unit of 10^-47 in B per step. The cubic entries have two integer digits and overflow from \|e\| = 6, and the series steps see \|e\| <= 5.
 
-Only the step at j = 2 takes digits beyond -5 to 5. The first factor keeps W[2] below 10.0 and above -5.0, and e_2 = -round(W / (1 + W/100)) leaves W[3] = 10 (1 + W[2]/100) (W[2] / (1 + W[2]/100) + e_2), whose magnitude stays below 5.47 (at most 5 (1 + W[2]/100) where the rounding changes, the worst being W[2] = 9.29). Every later digit therefore lies in -5 to 5, and an assertion in vdf_elem_log checks it. The table is shared, so it holds row 2 with the digits -9 to 9 and rows 3 to 14 with the digits -5 to 5 for both functions (302 entries), and the series terms cover -5 to 5. The entries keep 44 fraction digits. Each entry is placed at least two digits down in B, so its rounding adds at most 0.5 10^-46 per step, 5e-7 of a unit of digit 36 at the smallest decimal128 result.
+Only the step at j = 2 takes digits beyond -5 to 5. The first factor keeps W[2] at or below 10.0 and above -5.2, and e_2 = -round(W / (1 + W/100)) leaves W[3] = 10 (1 + W[2]/100) (W[2] / (1 + W[2]/100) + e_2), whose magnitude stays below 5.47 (at most 5 (1 + W[2]/100) where the rounding changes, the worst being W[2] = 9.29). Every later digit therefore lies in -5 to 5, and an assertion in vdf_elem_log checks it. The table is shared, so it holds row 2 with the digits -9 to 9 and rows 3 to 14 with the digits -5 to 5 for both functions (302 entries), and the series terms cover -5 to 5. The entries keep 44 fraction digits. Each entry is placed at least two digits down in B, so its rounding adds at most 0.5 10^-46 per step, 5e-7 of a unit of digit 36 at the smallest decimal128 result.
 
 Final step
 ~~~~~~~~~~
@@ -1075,7 +1075,7 @@ Model check
 
 ``dv/unit/elem/elem_model.py`` follows the datapath digit for digit, including the carry-save sums, the estimates and every truncation. It is a design aid and never a source of expected values. Its check draws arguments over the whole range, dense near 0, near 1 and near the overflow and underflow thresholds, adds a fixed list of edge cases, compares with Python's decimal module at 100 digits, and exits with a nonzero status when a bound or the roundTiesToEven target fails.
 
-The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 200000 --seed 11``, which draws 200,000 decimal64 and 50,000 decimal128 arguments per function. The exp and 10^x rows come from the same command with ``--only exp`` and ``--only exp10``, which draw the same arguments. All 26 edge cases pass.
+The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 200000 --seed 11 --only <function>`` for each of exp, exp10, ln and log10, which draws 200,000 decimal64 and 50,000 decimal128 arguments, the same as a run of all four functions. All 26 edge cases pass.
 
 .. list-table::
    :header-rows: 1
@@ -1090,7 +1090,7 @@ The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 
      - exp
      - 200,000
      - 4.5e-4
-     - 99.9995%
+     - 100%
      - 0
    * - decimal64
      - 10^x

@@ -34,6 +34,7 @@ rtl/vdf_elem_series_rom.sv
 rtl/vdf_elem_log_first_rom.sv
 rtl/vdf_elem_c1_rom.sv
 rtl/vdf_elem_arg.sv
+rtl/vdf_elem_prod.sv
 rtl/vdf_elem_iter.sv
 rtl/vdf_elem_log.sv
 rtl/vdf_elem_final.sv

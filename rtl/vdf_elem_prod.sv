@@ -1,0 +1,271 @@
+module vdf_elem_prod
+  import vdf_elem_pkg::*;
+#(
+    parameter int INDEX_W = 7
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                              i_d128,
+    input logic                              i_first,
+    input logic        [               19:0] i_first_e,
+    input logic                              i_step,
+    input logic        [        INDEX_W-1:0] i_index,
+    input logic signed [                4:0] i_digit,
+    input logic                              i_settle,
+    input logic                              i_correct,
+    input elem_r_w_t                         i_w_sum,
+    input logic        [ELEM_R_W_DIGITS-1:0] i_w_carry,
+
+    output elem_r_e_t o_e
+);
+
+  localparam int WD = ELEM_R_W_DIGITS;
+  localparam int ED = ELEM_R_E_DIGITS;
+  localparam int W_BITS = 4 * WD;
+  localparam int E_BITS = 4 * ED;
+
+  // remainder left after the last digit, resolved for the final correction
+  elem_r_w_t w_carry_digits;
+  elem_r_w_t w_resolved;
+  elem_r_w_t w_final_r;
+
+  always_comb begin
+    w_carry_digits = '0;
+    for (int i = 0; i < WD; i++) w_carry_digits[4*i] = i_w_carry[i];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_settle) w_final_r <= w_resolved;
+  end
+
+  // E + E*L is taken as E + L, which leaves an error of (1-E)*L. The shift is J+1, fixed by the
+  // format.
+  elem_r_e_t correction;
+
+  always_comb begin
+    logic [E_BITS+W_BITS-1:0] extended;
+    extended = {{E_BITS{w_final_r[W_BITS-1]}}, w_final_r};
+    for (int i = 0; i < ED; i++) begin
+      if (w_final_r[W_BITS-1-:4] >= 4'd5) extended[W_BITS+4*i+:4] = 4'd9;
+      else extended[W_BITS+4*i+:4] = 4'd0;
+    end
+    correction = i_d128 ? E_BITS'(extended >> (4 * (ELEM_R_ITER_D128 + 1))) :
+        E_BITS'(extended >> (4 * (ELEM_R_ITER_D64 + 1)));
+  end
+
+  // Product E, one iteration behind the digit, in carry-save form so that no carry chain sits in
+  // the step. Digits 0 to 43 hold a BCD sum digit and a carry bit. The integer digit T is kept
+  // exact in two's complement, from -1 to 2, because a carry still pending in the lower digits
+  // would otherwise wrap it to 9 and corrupt the multiple.
+  localparam int LD = ED - 1;
+  localparam int L_BITS = 4 * LD;
+
+  elem_r_e_t                 e_sum_r;
+  logic        [     LD-1:0] e_carry_r;
+  logic                      e_pending_r;
+  logic        [INDEX_W-1:0] e_index_r;
+  logic                      e_big_r;
+  logic                      e_one_r;
+  logic                      e_two_r;
+  logic                      e_small_neg_r;
+  logic        [        3:0] e_magnitude_r;
+  logic                      e_negative_r;
+  logic signed [        3:0] e_top;
+  logic        [ L_BITS+3:0] e_guard;
+  logic        [     LD-1:0] e_carry_shifted;
+  logic        [ L_BITS-1:0] multiple_five;
+  logic        [ L_BITS-1:0] multiple_two;
+  logic        [ L_BITS-1:0] multiple_one;
+  logic        [ L_BITS-1:0] top_term;
+  logic                      top_neg;
+  elem_r_e_t                 step_sum;
+  logic        [     LD-1:0] step_carry;
+
+  // digit decode for the next E step
+  logic        [        3:0] digit_magnitude;
+  logic                      repeat_step;
+
+  assign digit_magnitude = i_digit[4] ? 4'(-i_digit) : 4'(i_digit);
+  assign repeat_step = i_index == INDEX_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      e_index_r <= repeat_step ? INDEX_W'(2) : i_index;
+      e_big_r <= digit_magnitude >= 4'd3;
+      e_one_r <= digit_magnitude == 4'd1 || digit_magnitude == 4'd4;
+      e_two_r <= digit_magnitude == 4'd2 || digit_magnitude == 4'd3;
+      e_small_neg_r <= i_digit[4] ^ (digit_magnitude >= 4'd3);
+      e_magnitude_r <= digit_magnitude;
+      e_negative_r <= i_digit[4];
+    end
+  end
+
+  assign e_top = e_sum_r[4*LD+:4];
+
+  // lower sum digits shifted right by j, with one digit below for the multiples
+  assign e_guard = {e_sum_r[L_BITS-1:0], 4'd0} >> (4 * e_index_r);
+  assign e_carry_shifted = e_carry_r >> e_index_r;
+
+  always_comb begin
+    multiple_one = e_guard[L_BITS+3:4];
+    for (int i = 0; i < LD; i++) begin
+      logic upper_odd;
+      upper_odd = e_guard[4*(i+1)];
+      multiple_five[4*i+:4] = (e_guard[4*i+:4] >> 1) + (upper_odd ? 4'd5 : 4'd0);
+    end
+    for (int i = 0; i < LD; i++) begin
+      logic [4:0] twice;
+      logic lower_carry;
+      twice = {e_guard[4*(i+1)+:4], 1'b0};
+      lower_carry = e_guard[4*i+:4] >= 4'd5;
+      multiple_two[4*i+:4] = (twice >= 5'd10 ? 4'(twice - 5'd10) : twice[3:0]) + 4'(lower_carry);
+    end
+  end
+
+  // e T 10^(44-j), at most 10 in magnitude
+  always_comb begin
+    logic [3:0] top_magnitude;
+    logic [4:0] product;
+    logic [7:0] product_digits;
+    top_magnitude = e_top[3] ? 4'(-e_top) : 4'(e_top);
+    product = 5'(e_magnitude_r) * 5'(top_magnitude);
+    product_digits = product >= 5'd10 ? {4'd1, 4'(product - 5'd10)} : {4'd0, product[3:0]};
+    top_term = L_BITS'({product_digits, {L_BITS{1'b0}}} >> (4 * e_index_r));
+    top_neg = product != '0 && (e_negative_r ^ e_top[3]);
+  end
+
+  // S + H + e (S + H) 10^-j: six digit vectors summed per digit (at most 50), then the tens
+  // folded into the next digit, which leaves a carry bit. Each negated vector lowers T by one.
+  always_comb begin
+    logic big_neg;
+    logic small_neg;
+    logic carry_neg;
+    logic [3:0] big_digit;
+    logic [3:0] small_digit;
+    logic [3:0] carry_digit;
+    logic [3:0] top_digit;
+    logic [5:0] total;
+    logic [2:0] high_digit[LD];
+    logic [3:0] low_digit[LD];
+    logic [4:0] folded;
+    logic top_carry;
+    big_neg   = e_big_r && e_negative_r;
+    small_neg = (e_one_r || e_two_r) && e_small_neg_r;
+    carry_neg = e_negative_r && e_magnitude_r != '0;
+    for (int i = 0; i < LD; i++) begin
+      big_digit   = e_big_r ? multiple_five[4*i+:4] : 4'd0;
+      small_digit = e_one_r ? multiple_one[4*i+:4] : (e_two_r ? multiple_two[4*i+:4] : 4'd0);
+      carry_digit = e_carry_shifted[i] ? e_magnitude_r : 4'd0;
+      top_digit   = top_term[4*i+:4];
+      if (big_neg) big_digit = 4'd9 - big_digit;
+      if (small_neg) small_digit = 4'd9 - small_digit;
+      if (carry_neg) carry_digit = 4'd9 - carry_digit;
+      if (top_neg) top_digit = 4'd9 - top_digit;
+      total = 6'(e_sum_r[4*i+:4]) + 6'(e_carry_r[i]) + 6'(big_digit) + 6'(small_digit) +
+          6'(carry_digit) + 6'(top_digit);
+      if (i == 0) total = total + 6'(big_neg) + 6'(small_neg) + 6'(carry_neg) + 6'(top_neg);
+      high_digit[i] = total >= 6'd50 ? 3'd5 : total >= 6'd40 ? 3'd4 : total >= 6'd30 ? 3'd3 :
+          total >= 6'd20 ? 3'd2 : total >= 6'd10 ? 3'd1 : 3'd0;
+      low_digit[i] = 4'(total - 6'(high_digit[i]) * 6'd10);
+    end
+    step_carry = '0;
+    top_carry  = 1'b0;
+    for (int i = 0; i < LD; i++) begin
+      folded = 5'(low_digit[i]) + (i == 0 ? 5'd0 : 5'(high_digit[i-1]));
+      if (folded >= 5'd10) begin
+        step_sum[4*i+:4] = 4'(folded - 5'd10);
+        if (i < LD - 1) step_carry[i+1] = 1'b1;
+        else top_carry = 1'b1;
+      end else begin
+        step_sum[4*i+:4] = folded[3:0];
+      end
+    end
+    step_sum[4*LD+:4] = 4'(e_top - 4'(big_neg) - 4'(small_neg) - 4'(carry_neg) - 4'(top_neg) +
+                          4'(high_digit[LD-1]) + 4'(top_carry));
+  end
+
+  // resolve: S + H + correction to two operands, then one carry chain
+  elem_r_e_t resolve_sum;
+  elem_r_e_t resolve_carry;
+  elem_r_e_t e_resolved;
+
+  always_comb begin
+    elem_r_e_t sum_digits;
+    logic [ED-1:0] carry_bits;
+    sum_digits = e_sum_r;
+    if (e_top < 0) sum_digits[4*LD+:4] = 4'(e_top) + 4'd10;
+    carry_bits = {1'b0, e_carry_r};
+    resolve_carry = '0;
+    for (int i = 0; i < ED; i++) begin
+      logic [4:0] total;
+      total = {1'b0, sum_digits[4*i+:4]} + 5'(carry_bits[i]) + {1'b0, correction[4*i+:4]};
+      if (total >= 5'd10) begin
+        resolve_sum[4*i+:4] = 4'(total - 5'd10);
+        if (i < ED - 1) resolve_carry[4*(i+1)] = 1'b1;
+      end else begin
+        resolve_sum[4*i+:4] = total[3:0];
+      end
+    end
+  end
+
+  // One carry chain resolves W after the last digit and E in the correction cycle. Both sums
+  // wrap modulo their register width.
+  elem_r_w_t resolve_x;
+  elem_r_w_t resolve_y;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      resolve_carry_out;
+  logic      resolve_all_nine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign resolve_x = i_settle ? i_w_sum : elem_r_w_t'(resolve_sum);
+  assign resolve_y = i_settle ? w_carry_digits : elem_r_w_t'(resolve_carry);
+
+  vdf_bcd_add #(
+      .NUM_DIGITS(WD)
+  ) u_resolve (
+      .i_x       (resolve_x),
+      .i_y       (resolve_y),
+      .i_carry   (1'b0),
+      .o_sum     (w_resolved),
+      .o_carry   (resolve_carry_out),
+      .o_all_nine(resolve_all_nine)
+  );
+
+  assign e_resolved = elem_r_e_t'(w_resolved);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e_pending_r <= 1'b0;
+    end else begin
+      e_pending_r <= i_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_first) begin
+      e_sum_r   <= elem_r_e_t'(i_first_e) << (4 * (ELEM_R_FRAC - ELEM_R_FIRST_E_FRAC));
+      e_carry_r <= '0;
+    end else if (i_correct) begin
+      e_sum_r   <= e_resolved;
+      e_carry_r <= '0;
+    end else if (e_pending_r) begin
+      e_sum_r   <= step_sum;
+      e_carry_r <= step_carry;
+    end
+  end
+
+  assign o_e = e_sum_r;
+
+`ifndef SYNTHESIS
+  // the exact integer digit of E stays in its range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e_pending_r |=> e_top >= -4'sd1 && e_top <= 4'sd2);
+
+  // E is resolved before it is read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_correct |=> e_carry_r == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_settle && i_correct));
+`endif
+
+endmodule
