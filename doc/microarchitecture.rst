@@ -588,7 +588,7 @@ vdf_elem
 
 vdf_elem computes exp, ln, log10 and 10^x for one operation at a time. It works on a digit recurrence that retires one decimal digit per cycle, with the selection by rounding of A New Decimal Antilogarithmic Converter, section III. The range reduction and the first factor of the logarithm need products wider than the unit holds, and these are computed on borrowed passes of the vdf_mul array. The result is held until vdf_issue grants a round entry slot, as for the divider.
 
-The unit is split into five modules. vdf_elem holds the operation, the sequencer, the exponent estimate of exp, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W, the row selection of the antilogarithm and the product E. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. Each constant table is a module of its own, so that it can be synthesized and measured alone.
+The unit is split into six modules. vdf_elem holds the operation, the sequencer, the exponent estimate of exp, the pass list and the request. vdf_elem_arg classifies the argument and builds the special records. vdf_elem_iter holds the remainder W, the digit selection and the row selection of the antilogarithm. vdf_elem_prod, inside vdf_elem_iter, holds the product E, the resolved remainder and the correction, and registers the digit for its own step. vdf_elem_log holds the logarithm digit selection and the accumulator B. vdf_elem_final applies the final step and assembles the rounding record. Each constant table is a module of its own, so that it can be synthesized and measured alone.
 
 .. list-table:: Constant tables
    :header-rows: 1
@@ -1135,7 +1135,7 @@ The figures below were produced by ``python3 dv/unit/elem/elem_model.py --check 
      - 100%
      - 0
 
-The largest \|W\| seen was 5.13 in the antilogarithm and 5.25 in the logarithm, inside the bound of 5.3.
+The largest \|W\| seen was 5.23 in the antilogarithm and 5.25 in the logarithm, inside the bound of 5.3.
 
 vdf_cvt
 -------

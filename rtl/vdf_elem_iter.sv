@@ -197,18 +197,20 @@ module vdf_elem_iter
     repeat_term[4*(WD-1)+:4] = !digit[4] && digit != '0 ? 4'd9 : 4'd0;
   end
 
-  // next remainder: one carry-save step shared by every load, and two more for the logarithm
+  // Next remainder. The loads share one carry-save step, and the logarithm step has its own chain
+  // of three, so that the late product and digit paths pass through one step only.
   always_comb begin
-    elem_cs_t  next;
+    elem_cs_t  held;
+    elem_cs_t  shifted;
+    elem_cs_t  loaded;
+    elem_cs_t  log_next;
     elem_acc_t operand;
     logic      complement;
     w_update = i_add_valid || i_first || i_step || i_log_step;
-    next.digits = elem_acc_t'(w_sum_r);
-    next.carries = ELEM_CS_DIGITS'(w_carry_r);
-    if (i_first || (i_step && !repeat_step) || i_log_step) begin
-      next.digits  = elem_acc_t'({w_sum_r[W_BITS-5:0], 4'd0});
-      next.carries = ELEM_CS_DIGITS'({w_carry_r[WD-2:0], 1'b0});
-    end
+    held.digits = elem_acc_t'(w_sum_r);
+    held.carries = ELEM_CS_DIGITS'(w_carry_r);
+    shifted.digits = elem_acc_t'({w_sum_r[W_BITS-5:0], 4'd0});
+    shifted.carries = ELEM_CS_DIGITS'({w_carry_r[WD-2:0], 1'b0});
 
     operand = elem_acc_t'(i_addend);
     complement = 1'b0;
@@ -219,18 +221,16 @@ module vdf_elem_iter
       operand = elem_acc_t'(repeat_term);
     end else if (i_step) begin
       operand = elem_acc_t'(step_term);
-    end else if (i_log_step) begin
-      operand = elem_acc_t'(wrap_term);
-      complement = !log_negative;
     end
-    next = elem_cs_add(next, operand, complement, complement);
+    loaded = elem_cs_add((i_first || (i_step && !repeat_step)) ? shifted : held, operand,
+                         complement, complement);
 
-    if (i_log_step) begin
-      next = elem_cs_add(next, elem_acc_t'(units_term), 1'b0, log_negative);
-      next = elem_cs_add(next, elem_acc_t'(tens_term), 1'b0, log_negative);
-    end
-    w_sum_nxt   = next.digits[W_BITS-1:0];
-    w_carry_nxt = next.carries[WD-1:0];
+    log_next = elem_cs_add(shifted, elem_acc_t'(wrap_term), !log_negative, !log_negative);
+    log_next = elem_cs_add(log_next, elem_acc_t'(units_term), 1'b0, log_negative);
+    log_next = elem_cs_add(log_next, elem_acc_t'(tens_term), 1'b0, log_negative);
+
+    w_sum_nxt = i_log_step ? log_next.digits[W_BITS-1:0] : loaded.digits[W_BITS-1:0];
+    w_carry_nxt = i_log_step ? log_next.carries[WD-1:0] : loaded.carries[WD-1:0];
   end
 
   always_ff @(posedge i_clk) begin
