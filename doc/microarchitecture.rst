@@ -843,6 +843,145 @@ Flush and request
 
 A flush that covers the operation's tag, in any cycle including the arrival cycle, returns the sequencer to idle, empties the pass list and clears the marker line, so products of its passes still in flight are ignored. ``o_req`` comes from a register and is gated by the same flush condition, so it drops in the flush cycle itself, and a grant in that cycle does not raise ``o_valid``. A grant loads ``o_rnd`` from the record in the same cycle, so ``o_valid`` follows one cycle after the grant.
 
+Cells and area
+~~~~~~~~~~~~~~
+
+The figures come from the flow's synthesis with the project's config, ``make synth-vdf_elem``, whose report keeps every sub-module as its own hierarchy. Each row counts the module with its carry chains and tables. The control is vdf_elem less its sub-modules, with the carry chain of the exponent estimate. "Before" is commit 360325d and "after" is commit 6460022. The tables of 360325d were functions of ``vdf_elem_pkg``, so their figures come from ``make synth-<table>`` on the table modules of commit bc16b89, which hold the same entries. The flow merges vdf_elem_first_rom and vdf_elem_k_rom into their parents, so their own figures come from ``make synth-<table>`` on the "after" commit.
+
+.. list-table:: Cells and area of vdf_elem by sub-module and table
+   :header-rows: 1
+
+   * - Part
+     - Cells before
+     - Area before (um^2)
+     - Cells after
+     - Area after (um^2)
+     - Measured with
+   * - vdf_elem
+     - 145,768
+     - 16,115
+     - 119,221
+     - 13,185
+     - ``make synth-vdf_elem``
+   * - control (vdf_elem less its sub-modules)
+     - 18,760
+     - 2,334
+     - 18,967
+     - 2,354
+     - ``make synth-vdf_elem``
+   * - vdf_elem_iter with vdf_elem_prod
+     - 64,889
+     - 7,266
+     - 52,153
+     - 5,634
+     - ``make synth-vdf_elem``
+   * - vdf_elem_prod (E and the correction)
+     -
+     -
+     - 23,834
+     - 2,657
+     - ``make synth-vdf_elem``
+   * - vdf_elem_log
+     - 50,041
+     - 5,246
+     - 35,051
+     - 3,838
+     - ``make synth-vdf_elem``
+   * - vdf_elem_final
+     - 9,024
+     - 965
+     - 9,836
+     - 1,040
+     - ``make synth-vdf_elem``
+   * - vdf_elem_arg
+     - 3,054
+     - 303
+     - 3,214
+     - 319
+     - ``make synth-vdf_elem``
+   * - vdf_elem_first_rom (first digit, first factor)
+     - 7,158
+     - 691
+     - 1,150
+     - 113
+     - ``make synth-vdf_elem_first_rom``
+   * - vdf_elem_row_rom (antilogarithm rows)
+     - 2,122
+     - 176
+     - 3,313
+     - 295
+     - before ``make synth-vdf_elem_row_rom``, after ``make synth-vdf_elem``
+   * - vdf_elem_log_rom (logarithm table)
+     - 7,797
+     - 744
+     - 4,802
+     - 459
+     - before ``make synth-vdf_elem_log_rom``, after ``make synth-vdf_elem``
+   * - vdf_elem_series_rom (series terms)
+     - 2,127
+     - 203
+     - 1,016
+     - 89
+     - before ``make synth-vdf_elem_series_rom``, after ``make synth-vdf_elem``
+   * - vdf_elem_log_first_rom (logarithm of the first factor)
+     - 6,041
+     - 589
+     - 1,319
+     - 128
+     - before ``make synth-vdf_elem_log_first_rom``, after ``make synth-vdf_elem``
+   * - vdf_elem_c1_rom (first factor of the logarithm)
+     - 274
+     - 26
+     - 195
+     - 17
+     - before ``make synth-vdf_elem_c1_rom``, after ``make synth-vdf_elem``
+   * - vdf_elem_k_rom (exponent-estimate multiples, each of six)
+     - 70
+     - 7
+     - 70
+     - 7
+     - ``make synth-vdf_elem_k_rom``
+
+vdf_mul has 125,733 cells and 15,911 um^2 in the same flow. The worst setup slack of vdf_elem at WC is +270 ps after and +243 ps before. The cuts, in the order of their share:
+
+* The first-factor table of 35 entries and the repeated step replace the table of 356 entries, at one cycle more for exp and 10^x.
+* The row table is read by the index register, and the ten row registers of 44 digits and their loads are gone.
+* The logarithm tables hold only the digits that occur (-5 to 5 beyond j = 2), and the first factors of the logarithm are shared by neighbouring intervals.
+* A negative logarithm is the nine's complement of B started one unit low, which removes a 52-digit carry chain, and W and E share one carry chain.
+
+vdf_elem_final takes its snap window from one shifted copy of the value. That made it simpler but not smaller in this flow, and its carry chain varies by a few hundred cells between runs.
+
+log10 keeps its own tables. Forming it from ln with one borrowed pass by 1/ln10 would remove the log10 half of the logarithm, first-factor and series tables (about 3,600 cells), but the pass and the add of k after it take about ten cycles after B is resolved, which would put log10 at about 53 cycles in decimal64, above the specification's 48. The error bound would also gain the rounding of 1/ln10 and of the product.
+
+Layout partitions
+~~~~~~~~~~~~~~~~~
+
+vdf_elem is over the 40,000 cells of a layout partition, so it would be laid out as its sub-modules. Every sub-module below is under that limit.
+
+.. list-table:: Sub-modules of vdf_elem as layout partitions
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Ports
+   * - vdf_elem_iter without vdf_elem_prod
+     - 28,319
+     - W, digit selection and rows. The product input (``i_addend``) comes unregistered from the input port of vdf_elem through the placement shifter and passes one carry-save step before W, so this port is registered on neither side. The estimate output feeds the digit registers of vdf_elem_log through the selection logic.
+   * - vdf_elem_prod
+     - 23,834
+     - The W inputs come from registers, and the digit, the first factor and the step controls go straight into its own registers. E leaves from its register.
+   * - vdf_elem_log
+     - 35,051
+     - The products for B come from a register of vdf_elem. The W estimate arrives through the ripple of five leading positions. The digit and the magnitude leave from registers.
+   * - vdf_elem_final
+     - 9,836
+     - Every input comes from a register. The record goes into the output register of vdf_elem.
+   * - vdf_elem_arg
+     - 3,214
+     - Every input comes from a register of vdf_elem. Its outputs are decoded into the registers of the decode cycle.
+
+vdf_elem_iter contains vdf_elem_prod, and the two together have 52,153 cells, so vdf_elem_iter is a partition only with vdf_elem_prod laid out apart, as a black box in its run or as an instance of vdf_elem beside it. The control of vdf_elem (18,967 cells) places the borrowed products from its input port straight into W, which is the unregistered port of vdf_elem_iter above, and holds the registers that the other ports start from, so it would go with the vdf_elem glue.
+
 Elementary function numerics
 ----------------------------
 
@@ -1037,7 +1176,7 @@ The bounds are in units of digit p+2 of the result. Every path must stay below b
      - x^2/2 and the truncation of x
      - below 5e-5
    * - exp, 10^x
-     - reduction of m, table rounding, truncation of the E multiples
+     - reduction of m, table rounding, truncation of the E multiples, the repeated step included
      - below 2e-6
    * - ln, log10 with k != 0 or c1 != 1
      - remainder W 10^-(j_end+1), dropped, over a result of at least 0.022
