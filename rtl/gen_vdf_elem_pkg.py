@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 import argparse
-from decimal import Context, Decimal, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP, getcontext
+import shutil
+import subprocess
+from decimal import (Context, Decimal, ROUND_CEILING, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP,
+                     getcontext)
 from pathlib import Path
 
 # Every intermediate is kept at 160 digits, the thread context included, because a product
@@ -31,8 +34,11 @@ J_TABLE_D64 = 8
 SLOW_LAST = 4
 NEAR_ADJ = -21
 
-FIRST_LOW = -250
-FIRST_HIGH = 105
+FIRST_LOW = -25
+FIRST_HIGH = 9
+FIRST_E_FRAC = 4
+# W[1] read from its four leading positions lies at most this far below W[1]
+FIRST_EST_ERROR = Decimal("0.0112")
 LOG_INDEX_LOW = 10
 LOG_INDEX_HIGH = 99
 LOG_ONE_INDEX = (10, 95, 96, 97, 98, 99)
@@ -67,14 +73,21 @@ K_BIAS = 6
 W_NEG_TEN_LN10 = fixed(-10 * LN10, FRAC, W_DIGITS, ROUND_HALF_EVEN)
 
 
-# exp first digit by the signed estimate v of W[1] = 10 m in tenths: E[2] = exp(m) at the centre
-# of the estimate interval, with three fraction digits, and 100 ln E[2] in W format
+# exp first factor by the integer part i of the estimate of W[1] = 10 m, read from four positions,
+# so that m lies in [i/10, (i + 1 + FIRST_EST_ERROR)/10): E[2] = f with four fraction digits near
+# exp(i/10 + 0.05), and 100 ln f in W format. W[2] = 100 (m - ln f) then lies in [-5.388, 5.5),
+# which the repeated step at j = 2 reduces by a digit of -5 to 5 without leaving its estimate range.
 def first_entries():
     entries = {}
-    for v in range(FIRST_LOW, FIRST_HIGH + 1):
-        centre = (Decimal(v) / 10 + Decimal("0.0555")) / 10
-        e2 = CTX.exp(centre).quantize(Decimal("0.001"), rounding=ROUND_HALF_EVEN)
-        entries[v] = (int(e2 * 1000), fixed(100 * CTX.ln(e2), FRAC, W_DIGITS, ROUND_HALF_EVEN))
+    for i in range(FIRST_LOW, FIRST_HIGH + 1):
+        centre = Decimal(i) / 10 + Decimal("0.05")
+        factor = CTX.exp(centre).quantize(Decimal(10) ** -FIRST_E_FRAC, rounding=ROUND_HALF_EVEN)
+        log = CTX.ln(factor)
+        low = Decimal(i) / 10
+        high = low + (1 + FIRST_EST_ERROR) / 10
+        assert 100 * (low - log) >= Decimal("-5.388") and 100 * (high - log) <= Decimal("5.5")
+        entries[i] = (int(factor * 10 ** FIRST_E_FRAC), fixed(100 * log, FRAC, W_DIGITS,
+                                                               ROUND_HALF_EVEN))
     return entries
 
 
@@ -82,9 +95,12 @@ FIRST = first_entries()
 
 # exp W term 10^(j+1) ln(1 + e 10^-j) = 10 e - c, where the fraction c is kept in a row register.
 # From SERIES_FIRST on, c is the exact quadratic term e^2 10^(1-j) / 2, and each later row is the
-# one before shifted right by a digit. Step 2 only takes digits -1 to 1.
+# one before shifted right by a digit. Step 2 only takes digits -1 to 1. Row 1 serves the repeated
+# step at j = 2, which does not scale W, so it holds c/10 of that step for the digits -5 to 5.
 def row_term(j, e):
-    if j == SERIES_FIRST:
+    if j == 1:
+        value = e - 100 * CTX.ln(1 + Decimal(e) / 100)
+    elif j == SERIES_FIRST:
         value = Decimal(e * e) / 2 * Decimal(10) ** (1 - j)
     else:
         value = 10 * e - Decimal(10) ** (j + 1) * CTX.ln(1 + Decimal(e) / Decimal(10) ** j)
@@ -92,9 +108,14 @@ def row_term(j, e):
     return fixed(value, FRAC, FRAC, ROUND_HALF_EVEN)
 
 
+# the row of step j: the table up to SERIES_FIRST, and the series term shifted down beyond it
+def row_value(j, e):
+    return ROW[(min(j, SERIES_FIRST), e)] // 10 ** max(0, j - SERIES_FIRST)
+
+
 ROW = {(j, e): row_term(j, e)
-       for j in range(2, SERIES_FIRST + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
-       if e and (j > 2 or abs(e) == 1)}
+       for j in range(1, SERIES_FIRST + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
+       if e and (j != 2 or abs(e) == 1)}
 
 
 # log terms 10^j log(1 + e 10^-j) and the three series terms beyond J_TABLE, T format
@@ -102,37 +123,55 @@ def log_of(kind, value):
     return log10(value) if kind else CTX.ln(value)
 
 
+# The digit reaches -9 to 9 only at j = 2. W[2] stays below 10, so |W[3]| < 5.47 and every later
+# digit lies in -5 to 5, and the tables hold only those.
+def log_digits(j):
+    return range(-9, 10) if j == 2 else range(-DIGIT_MAX, DIGIT_MAX + 1)
+
+
 TBL = {(kind, j, e): fixed(Decimal(10) ** j * log_of(kind, 1 + Decimal(e) / Decimal(10) ** j),
                            T_FRAC, T_DIGITS, ROUND_HALF_UP)
-       for kind in (0, 1) for j in range(2, J_TABLE + 1) for e in range(-9, 10)}
+       for kind in (0, 1) for j in range(2, J_TABLE + 1) for e in log_digits(j)}
 LIN = {(kind, e): fixed(CTX.divide(Decimal(e), LN10) if kind else Decimal(e), T_FRAC, T_DIGITS,
                         ROUND_HALF_UP)
-       for kind in (0, 1) for e in range(-9, 10)}
+       for kind in (0, 1) for e in log_digits(3)}
 QUAD = {(kind, e): fixed(CTX.divide(Decimal(e * e) / 2, LN10) if kind else Decimal(e * e) / 2,
                          T_FRAC, T_DIGITS, ROUND_HALF_UP)
-        for kind in (0, 1) for e in range(-9, 10)}
+        for kind in (0, 1) for e in log_digits(3)}
 CUBE = {(kind, e): fixed(CTX.divide(Decimal(e ** 3) / 3, LN10 if kind else 1), T_FRAC, T_DIGITS,
                          ROUND_HALF_UP)
-        for kind in (0, 1) for e in range(-9, 10)}
+        for kind in (0, 1) for e in log_digits(3)}
 
 
 # log first factor by the leading digits d1 d2 of m0 = 0.d1 d2 ..., where m = m0 for d1 >= 5
-# and m = 10 m0 otherwise: three significant digits of the reciprocal of the interval centre
+# and m = 10 m0 otherwise. The factors are shared among neighbouring intervals: going up in m, each
+# new factor is the smallest three-digit c1 that keeps W[2] = 100 (m c1 - 1) above -5.2 at the
+# bottom of the first interval not yet covered, and it serves every interval up to the last where
+# W[2] stays at 10 or below.
+def log_interval(index):
+    low = Decimal(index) / 100 if index >= 50 else Decimal(index) / 10
+    return low, low + (Decimal("0.01") if index >= 50 else Decimal("0.1"))
+
+
 def log_factors():
-    factors = {}
-    for index in range(LOG_INDEX_LOW, LOG_INDEX_HIGH + 1):
-        low = Decimal(index) / 100 if index >= 50 else Decimal(index) / 10
-        high = low + (Decimal("0.01") if index >= 50 else Decimal("0.1"))
-        if index in LOG_ONE_INDEX:
-            c1 = Decimal(1)
-        else:
-            c1 = Context(prec=3).plus(1 / ((low + high) / 2))
-        assert -5.2 < 100 * (low * c1 - 1) and 100 * (high * c1 - 1) < 10.5
+    order = sorted((index for index in range(LOG_INDEX_LOW, LOG_INDEX_HIGH + 1)
+                    if index not in LOG_ONE_INDEX), key=lambda index: log_interval(index)[0])
+    factors = {index: Decimal(1) for index in LOG_ONE_INDEX}
+    c1 = None
+    for index in order:
+        low, high = log_interval(index)
+        if c1 is None or not (100 * (low * c1 - 1) > Decimal("-5.2") and
+                              100 * (high * c1 - 1) <= 10):
+            c1 = (Decimal("0.948") / low).quantize(Decimal("0.001"), rounding=ROUND_CEILING)
+            c1 = Context(prec=3, rounding=ROUND_CEILING).plus(c1)
+        assert -5.2 < 100 * (low * c1 - 1) and 100 * (high * c1 - 1) <= 10, index
         factors[index] = c1
     return factors
 
 
 LOG_C1 = log_factors()
+LOG_FACTORS = sorted(set(LOG_C1.values()))
+LOG_FACTOR_NUMBER = {index: LOG_FACTORS.index(c1) for index, c1 in LOG_C1.items()}
 LOG_C1_OPERAND = {index: int(c1 * Decimal(10) ** 16) for index, c1 in LOG_C1.items()}
 LOG_FIRST = {(kind, index): fixed(log_of(kind, c1), T_FRAC, T_DIGITS, ROUND_HALF_UP)
              for kind in (0, 1) for index, c1 in LOG_C1.items()}
@@ -154,10 +193,13 @@ def bcd(value, digits):
     return "%d'h%0*d" % (4 * digits, digits, value)
 
 
-def render():
+HEADER = "// Generated by rtl/gen_vdf_elem_pkg.py, do not edit."
+
+
+def render_package():
     lines = []
     w = lines.append
-    w("// Generated by rtl/gen_vdf_elem_pkg.py, do not edit.")
+    w(HEADER)
     w("package vdf_elem_pkg;")
     w("")
     w("  /* verilator lint_off UNUSEDPARAM */")
@@ -169,6 +211,7 @@ def render():
     w(f"  localparam int ELEM_R_T_FRAC = {T_FRAC};")
     w(f"  localparam int ELEM_R_A_FRAC = {A_FRAC};")
     w(f"  localparam int ELEM_R_SNAP_DIGITS = {SNAP_DIGITS};")
+    w(f"  localparam int ELEM_R_FIRST_E_FRAC = {FIRST_E_FRAC};")
     w("")
     w("  // iteration counts and table extent")
     w(f"  localparam int ELEM_R_ITER_D64 = {ITER_D64};")
@@ -186,6 +229,7 @@ def render():
     w(f"  typedef logic [{4 * E_DIGITS - 1}:0] elem_r_e_t;")
     w(f"  typedef logic [{4 * FRAC - 1}:0] elem_r_row_t;")
     w(f"  typedef logic [{4 * T_DIGITS - 1}:0] elem_r_t_t;")
+    w(f"  typedef elem_r_row_t [{2 * DIGIT_MAX - 1}:0] elem_r_rows_t;")
     w("")
     w("  // pass constants")
     w(f"  localparam logic [135:0] ELEM_LN10_HI = {bcd(LN10_HI, 34)};")
@@ -194,89 +238,6 @@ def render():
     w(f"  localparam int ELEM_R_K_BIAS = {K_BIAS};")
     w(f"  localparam elem_r_w_t ELEM_R_W_NEG_TEN_LN10 = {bcd(W_NEG_TEN_LN10, W_DIGITS)};")
     w("")
-
-    w("  // multiples of the six-digit 1/ln 10 for the exponent estimate")
-    w("  function automatic logic [27:0] elem_r_k_multiple(logic [3:0] d);")
-    w("    case (d)")
-    for d in range(10):
-        w("      4'd%d: return 28'h%07d;" % (d, d * K_RECIPROCAL))
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-    w("  // exp first digit: E[2] with three fraction digits, and 100 ln E[2]")
-    w("  function automatic logic [15:0] elem_r_first_e(logic [11:0] index);")
-    w("    case (index)")
-    for v, (e2, _) in sorted(FIRST.items()):
-        w("      12'h%03d: return 16'h%04d;" % (v % 1000, e2))
-    w("      default: return 16'h1000;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-    w("  function automatic elem_r_w_t elem_r_first_term(logic [11:0] index);")
-    w("    case (index)")
-    for v, (_, term) in sorted(FIRST.items()):
-        w("      12'h%03d: return %s;" % (v % 1000, bcd(term, W_DIGITS)))
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-
-    w("  // exp row fractions c = 10 e - 10^(j+1) ln(1 + e 10^-j), the series term at the last j")
-    w("  function automatic elem_r_row_t elem_r_row(logic [3:0] j, logic signed [3:0] e);")
-    w("    logic [7:0] key;")
-    w("    key = {j, e};")
-    w("    case (key)")
-    for (j, e), term in sorted(ROW.items()):
-        w("      {4'd%d, 4'h%x} : return %s;" % (j, e % 16, bcd(term, FRAC)))
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-
-    w("  // log terms 10^j ln(1 + e 10^-j) and 10^j log10(1 + e 10^-j)")
-    w("  function automatic elem_r_t_t elem_r_tbl(logic log10, logic [6:0] j, logic signed [4:0] e);")
-    w("    logic [12:0] key;")
-    w("    key = {log10, j, e};")
-    w("    case (key)")
-    for (kind, j, e), term in sorted(TBL.items()):
-        w("      {1'b%d, 7'd%d, 5'h%02x} : return %s;" % (kind, j, e % 32, bcd(term, T_DIGITS)))
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-    for name, table in (("lin", LIN), ("quad", QUAD), ("cube", CUBE)):
-        w(f"  function automatic elem_r_t_t elem_r_{name}(logic log10, logic signed [4:0] e);")
-        w("    logic [5:0] key;")
-        w("    key = {log10, e};")
-        w("    case (key)")
-        for (kind, e), term in sorted(table.items()):
-            w("      {1'b%d, 5'h%02x} : return %s;" % (kind, e % 32, bcd(term, T_DIGITS)))
-        w("      default: return '0;")
-        w("    endcase")
-        w("  endfunction")
-        w("")
-
-    w("  // log first factor c1 as a pass operand c1 10^16, and its logarithm")
-    w("  function automatic logic [67:0] elem_r_log_c1(logic [7:0] index);")
-    w("    case (index)")
-    for index, operand in sorted(LOG_C1_OPERAND.items()):
-        w("      8'h%02d:   return 68'h%017d;" % (index, operand))
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-    w("  function automatic elem_r_t_t elem_r_log_first(logic log10, logic [7:0] index);")
-    w("    logic [8:0] key;")
-    w("    key = {log10, index};")
-    w("    case (key)")
-    for (kind, index), term in sorted(LOG_FIRST.items()):
-        w("      {1'b%d, 8'h%02d} : return %s;" % (kind, index, bcd(term, T_DIGITS)))
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-
     w("  // j = 2 log digit thresholds on 10 West + 5, in units of 10^-4")
     w("  localparam int ELEM_R_THR_LOG2[18] = '{")
     w(",\n".join(f"      {t}" for t in THR_LOG2))
@@ -288,11 +249,189 @@ def render():
     return "\n".join(lines) + "\n"
 
 
+# One constant table as a module of its own: ports as (direction, type, name), and for each
+# output a function of the key with one case arm per entry, each a list of (label, value) with a
+# default. The arms end in return, as the tables of the other units do.
+def render_module(name, ports, cases, key=("i_index",)):
+    lines = []
+    w = lines.append
+    w(HEADER)
+    w(f"module {name}")
+    w("  import vdf_elem_pkg::*;")
+    w("(")
+    for number, (direction, kind, port) in enumerate(ports):
+        end = "," if number < len(ports) - 1 else ""
+        w(f"    {direction} {kind} {port}{end}")
+    w(");")
+    types = {port: kind for _, kind, port in ports}
+    arguments = ", ".join(f"{types[port]} {port[2:]}" for port in key)
+    names = ", ".join(port[2:] for port in key)
+    select = names if len(key) == 1 else "key"
+    key_width = sum(int(types[port].split("[")[1].split(":")[0]) + 1 if "[" in types[port] else 1
+                    for port in key)
+    for output, entries, default in cases:
+        function = output[2:].replace("[", "_").replace("]", "")
+        kind = types.get(output, "elem_r_row_t")
+        w("")
+        w(f"  function automatic {kind} {function}({arguments});")
+        if len(key) > 1:
+            w(f"    logic [{key_width - 1}:0] key;")
+            w(f"    key = {{{names}}};")
+        w(f"    case ({select})")
+        for label, value in entries:
+            w(f"      {label}: return {value};")
+        w(f"      default: return {default};")
+        w("    endcase")
+        w("  endfunction")
+    w("")
+    for output, _, _ in cases:
+        function = output[2:].replace("[", "_").replace("]", "")
+        w(f"  assign {output} = {function}({', '.join(key)});")
+    w("")
+    w("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+# The first factor of the logarithm in two steps: the interval index selects the number of a
+# shared factor, and the number selects the factor or its logarithm.
+def render_factor_module(name, outputs, functions, extra_inputs=()):
+    lines = []
+    w = lines.append
+    w(HEADER)
+    w(f"module {name}")
+    w("  import vdf_elem_pkg::*;")
+    w("(")
+    ports = [*extra_inputs, ("input", "logic [7:0]", "i_index"), *outputs]
+    for number, (direction, kind, port) in enumerate(ports):
+        end = "," if number < len(ports) - 1 else ""
+        w(f"    {direction} {kind} {port}{end}")
+    w(");")
+    w("")
+    w("  function automatic logic [4:0] factor_number(logic [7:0] index);")
+    w("    case (index)")
+    for index, number in sorted(LOG_FACTOR_NUMBER.items()):
+        w("      8'h%02d: return 5'd%d;" % (index, number))
+    w("      default: return '0;")
+    w("    endcase")
+    w("  endfunction")
+    for _, function, kind, entries in functions:
+        w("")
+        w(f"  function automatic {kind} {function}(logic [4:0] number);")
+        w("    case (number)")
+        for label, value in entries:
+            w(f"      {label}: return {value};")
+        w("      default: return '0;")
+        w("    endcase")
+        w("  endfunction")
+    w("")
+    w("  logic [4:0] number;")
+    for output, _, kind, _ in functions:
+        if not output.startswith("o_"):
+            w(f"  {kind} {output};")
+    w("")
+    w("  assign number = factor_number(i_index);")
+    for output, function, _, _ in functions:
+        w(f"  assign {output} = {function}(number);")
+    w("")
+    w("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def row_digit(row):
+    return row - DIGIT_MAX if row < DIGIT_MAX else row - DIGIT_MAX + 1
+
+
+def render_tables():
+    modules = {}
+    first = sorted(FIRST.items())
+    modules["vdf_elem_first_rom"] = render_module(
+        "vdf_elem_first_rom",
+        [("input", "logic [7:0]", "i_index"), ("output", "logic [19:0]", "o_e"),
+         ("output", "elem_r_w_t", "o_term")],
+        [("o_e", [("8'h%02d" % (i % 100), "20'h%05d" % factor) for i, (factor, _) in first],
+          "20'h10000"),
+         ("o_term", [("8'h%02d" % (i % 100), bcd(term, W_DIGITS)) for i, (_, term) in first],
+          "'0")])
+
+    rows = [("{6'd%d, 4'h%x}" % (j, e % 16), bcd(row_value(j, e), FRAC))
+            for j in range(1, ITER_D128 + 1) for e in range(-DIGIT_MAX, DIGIT_MAX + 1)
+            if (min(j, SERIES_FIRST), e) in ROW]
+    text = render_module(
+        "vdf_elem_row_rom",
+        [("input", "logic [5:0]", "i_index"), ("input", "logic signed [3:0]", "i_digit"),
+         ("output", "elem_r_row_t", "o_row")],
+        [("o_row", rows, "'0")], key=("i_index", "i_digit"))
+    body = text.split("  assign o_row")[0]
+    body = body.replace("    input logic signed [3:0] i_digit,\n", "")
+    body = body.replace("output elem_r_row_t o_row", "output elem_r_rows_t o_rows")
+    for row in range(2 * DIGIT_MAX):
+        body += f"  assign o_rows[{row}] = row(i_index, 4'sd{abs(row_digit(row))});\n".replace(
+            "4'sd", "-4'sd" if row_digit(row) < 0 else "4'sd")
+    modules["vdf_elem_row_rom"] = body + "\nendmodule\n"
+
+    modules["vdf_elem_log_rom"] = render_module(
+        "vdf_elem_log_rom",
+        [("input", "logic", "i_log10"), ("input", "logic [6:0]", "i_index"),
+         ("input", "logic signed [4:0]", "i_digit"), ("output", "elem_r_t_t", "o_term")],
+        [("o_term", [("{1'b%d, 7'd%d, 5'h%02x}" % (kind, j, e % 32), bcd(term, T_DIGITS))
+                     for (kind, j, e), term in sorted(TBL.items())], "'0")],
+        key=("i_log10", "i_index", "i_digit"))
+
+    series = []
+    for output, table in (("o_linear", LIN), ("o_quadratic", QUAD), ("o_cubic", CUBE)):
+        series.append((output, [("{1'b%d, 5'h%02x}" % (kind, e % 32), bcd(term, T_DIGITS))
+                                for (kind, e), term in sorted(table.items())], "'0"))
+    modules["vdf_elem_series_rom"] = render_module(
+        "vdf_elem_series_rom",
+        [("input", "logic", "i_log10"), ("input", "logic signed [4:0]", "i_digit"),
+         ("output", "elem_r_t_t", "o_linear"), ("output", "elem_r_t_t", "o_quadratic"),
+         ("output", "elem_r_t_t", "o_cubic")], series, key=("i_log10", "i_digit"))
+
+    modules["vdf_elem_c1_rom"] = render_factor_module(
+        "vdf_elem_c1_rom", [("output", "logic [67:0]", "o_c1")],
+        [("o_c1", "c1", "logic [67:0]", [("5'd%d" % number, "68'h%017d" % int(c1 * 10 ** 16))
+                                         for number, c1 in enumerate(LOG_FACTORS)])])
+
+    first = []
+    for kind in (0, 1):
+        terms = [("5'd%d" % number, bcd(fixed(log_of(kind, c1), T_FRAC, T_DIGITS, ROUND_HALF_UP),
+                                        T_DIGITS)) for number, c1 in enumerate(LOG_FACTORS)]
+        name = "log10" if kind else "ln"
+        first.append((f"term_{name}", f"{name}_term", "elem_r_t_t", terms))
+    text = render_factor_module(
+        "vdf_elem_log_first_rom", [("output", "elem_r_t_t", "o_term")],
+        [(output, function, kind, terms) for output, function, kind, terms in first],
+        extra_inputs=[("input", "logic", "i_log10")])
+    modules["vdf_elem_log_first_rom"] = text.replace(
+        "  assign term_ln = ln_term(number);\n  assign term_log10 = log10_term(number);\n",
+        "  assign o_term = i_log10 ? log10_term(number) : ln_term(number);\n").replace(
+        "  elem_r_t_t term_ln;\n  elem_r_t_t term_log10;\n", "")
+
+    modules["vdf_elem_k_rom"] = render_module(
+        "vdf_elem_k_rom",
+        [("input", "logic [3:0]", "i_digit"), ("output", "logic [27:0]", "o_multiple")],
+        [("o_multiple", [("4'd%d" % d, "28'h%07d" % (d * K_RECIPROCAL)) for d in range(10)],
+          "'0")], key=("i_digit",))
+    return modules
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default=str(Path(__file__).with_name("vdf_elem_pkg.sv")))
+    parser.add_argument("--rtl", default=str(Path(__file__).parent),
+                        help="folder of the package and the table modules")
     args = parser.parse_args()
-    Path(args.out).write_text(render())
+    folder = Path(args.rtl)
+    paths = [folder / "vdf_elem_pkg.sv"]
+    paths[0].write_text(render_package())
+    for name, text in render_tables().items():
+        paths.append(folder / f"{name}.sv")
+        paths[-1].write_text(text)
+    # the files are formatted as the rest of the RTL
+    formatter = shutil.which("verible-verilog-format")
+    if formatter:
+        subprocess.run([formatter, "--inplace", *map(str, paths)], check=True)
+    else:
+        print("gen_vdf_elem_pkg: verible-verilog-format not found, files left unformatted")
 
 
 if __name__ == "__main__":

@@ -1,6 +1,7 @@
 module vdf_elem_iter
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
+  import vdf_elem_types_pkg::*;
 #(
     parameter int ITER_INDEX_W   = 7,
     parameter int LOG_EST_DIGITS = 5
@@ -25,33 +26,9 @@ module vdf_elem_iter
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
-  localparam int ED = ELEM_R_E_DIGITS;
   localparam int W_BITS = 4 * WD;
-  localparam int E_BITS = 4 * ED;
-  localparam int FIRST_DIGITS = 3;
+  localparam int FIRST_DIGITS = 4;
   localparam int ROWS = 2 * ELEM_R_DIGIT_MAX;
-
-  // one carry-save step, a subtraction as the nine's complement with the free carry slot set
-  function automatic logic [WD+WD*4-1:0] cs_add(elem_r_w_t sum, logic [WD-1:0] carry,
-                                                elem_r_w_t value, logic subtract);
-    elem_r_w_t sum_out;
-    logic [WD-1:0] carry_out;
-    carry_out = '0;
-    carry_out[0] = subtract;
-    for (int i = 0; i < WD; i++) begin
-      logic [4:0] total;
-      logic [3:0] digit;
-      digit = subtract ? 4'd9 - value[4*i+:4] : value[4*i+:4];
-      total = {1'b0, sum[4*i+:4]} + {1'b0, digit} + 5'(carry[i]);
-      if (total >= 5'd10) begin
-        sum_out[4*i+:4] = 4'(total - 5'd10);
-        if (i < WD - 1) carry_out[i+1] = 1'b1;
-      end else begin
-        sum_out[4*i+:4] = total[3:0];
-      end
-    end
-    return {carry_out, sum_out};
-  endfunction
 
   // digit-serial helpers on short fields
   function automatic logic [4*FIRST_DIGITS-1:0] leading_sum(elem_r_w_t sum, logic [WD-1:0] carry,
@@ -77,7 +54,7 @@ module vdf_elem_iter
   logic        [WD-1:0] w_carry_nxt;
 
   // digit selection from the leading digits
-  logic        [  11:0] first_index;
+  logic        [   7:0] first_index;
   logic        [   4:0] lead_tens;
   logic        [   4:0] lead_units;
   logic        [   4:0] lead_tenths;
@@ -85,7 +62,19 @@ module vdf_elem_iter
   logic        [   6:0] lead_value;
   logic signed [   4:0] digit;
 
-  assign first_index = leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS);
+  // The first factor is chosen by the integer part of W[1], read from four positions so that the
+  // estimate error stays below 0.0112.
+  assign first_index = 8'(leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS) >> 8);
+
+  // first factor table
+  logic      [19:0] first_e;
+  elem_r_w_t        first_term;
+
+  vdf_elem_first_rom u_first_rom (
+      .i_index(first_index),
+      .o_e    (first_e),
+      .o_term (first_term)
+  );
 
   // each position as sum digit plus carry bit, 0 to 10, without the carry from below
   assign lead_tens = {1'b0, w_sum_r[4*(WD-1)+:4]} + 5'(w_carry_r[WD-1]);
@@ -104,12 +93,10 @@ module vdf_elem_iter
 
   // log step: W = 10 (W + e) + e W 10^(1-j), the multiple formed digit by digit from the shifted
   // sum digit plus its carry bit and corrected for the wrap of a negative W
-  typedef logic [31:0][15:0][7:0] product_table_t;
-
   // two BCD digits of |e| times a digit value of 0 to 10, as nine's complements for a negative e,
   // indexed by the raw bits of e so that no adder sits in front of the table
-  function automatic product_table_t product_table();
-    product_table_t table_out;
+  function automatic elem_product_table_t product_table();
+    elem_product_table_t table_out;
     table_out = '0;
     for (int e = -9; e <= 9; e++) begin
       for (int v = 0; v <= 10; v++) begin
@@ -122,27 +109,7 @@ module vdf_elem_iter
     return table_out;
   endfunction
 
-  localparam product_table_t DIGIT_PRODUCT = product_table();
-
-  // carry-save step on an operand that is already complemented, with the carry slot given
-  function automatic logic [WD+WD*4-1:0] cs_add_raw(elem_r_w_t sum, logic [WD-1:0] carry,
-                                                    elem_r_w_t value, logic carry_in);
-    elem_r_w_t sum_out;
-    logic [WD-1:0] carry_out;
-    carry_out = '0;
-    carry_out[0] = carry_in;
-    for (int i = 0; i < WD; i++) begin
-      logic [4:0] total;
-      total = {1'b0, sum[4*i+:4]} + {1'b0, value[4*i+:4]} + 5'(carry[i]);
-      if (total >= 5'd10) begin
-        sum_out[4*i+:4] = 4'(total - 5'd10);
-        if (i < WD - 1) carry_out[i+1] = 1'b1;
-      end else begin
-        sum_out[4*i+:4] = total[3:0];
-      end
-    end
-    return {carry_out, sum_out};
-  endfunction
+  localparam elem_product_table_t DIGIT_PRODUCT = product_table();
 
   logic [4*LOG_EST_DIGITS-1:0] log_field;
   logic log_raw_carry;
@@ -196,66 +163,74 @@ module vdf_elem_iter
     end
   end
 
-  // Rows of the next step are loaded while this step runs, so the digit only selects one. The
-  // term 10 e goes to the tens digit as -e modulo 10 and the row fraction c is added.
-  elem_r_row_t row_r[ROWS];
-  elem_r_row_t row_nxt[ROWS];
-  logic [ITER_INDEX_W-1:0] row_index;
-  logic row_load;
+  // The rows of the step come from the table by the index register alone, so they settle while
+  // the digit is chosen, and the digit only selects one. The term 10 e goes to the tens digit as
+  // -e modulo 10 and the row fraction c is added.
+  elem_r_rows_t row_table;
   logic [ROWS-1:0] row_select;
   elem_r_row_t step_row;
   elem_r_w_t step_term;
+  elem_r_w_t repeat_term;
+  logic repeat_step;
+
+  // Index 1 repeats j = 2 without scaling W, with the digit placed at the units and the row c/10,
+  // which takes the remainder of the small first factor table down to |W| < 0.65.
+  assign repeat_step = i_step && i_index == ITER_INDEX_W'(1);
 
   function automatic logic signed [3:0] row_digit(int row);
     return row < ELEM_R_DIGIT_MAX ? 4'(row - ELEM_R_DIGIT_MAX) : 4'(row - ELEM_R_DIGIT_MAX + 1);
   endfunction
 
-  assign row_load  = i_first || i_step;
-  assign row_index = i_first ? ITER_INDEX_W'(2) : i_index + 1'b1;
-
-  always_comb begin
-    for (int r = 0; r < ROWS; r++) begin
-      if (row_index <= ITER_INDEX_W'(ELEM_R_SERIES_FIRST)) begin
-        row_nxt[r] = elem_r_row(4'(row_index), row_digit(r));
-      end else begin
-        row_nxt[r] = row_r[r] >> 4;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (row_load) row_r <= row_nxt;
-  end
+  vdf_elem_row_rom u_row_rom (
+      .i_index(6'(i_index)),
+      .o_rows (row_table)
+  );
 
   always_comb begin
     for (int r = 0; r < ROWS; r++) row_select[r] = digit == 5'(row_digit(r));
     step_row = '0;
-    for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_r[r];
+    for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_table[r];
     step_term = elem_r_w_t'(step_row);
     step_term[4*(WD-1)+:4] = digit[4] ? 4'(-digit) : (digit == '0 ? 4'd0 : 4'(5'd10 - digit));
+    repeat_term = elem_r_w_t'(step_row);
+    repeat_term[4*(WD-2)+:4] = step_term[4*(WD-1)+:4];
+    repeat_term[4*(WD-1)+:4] = !digit[4] && digit != '0 ? 4'd9 : 4'd0;
   end
 
-  // next remainder
+  // Next remainder. The loads share one carry-save step, and the logarithm step has its own chain
+  // of three, so that the late product and digit paths pass through one step only.
   always_comb begin
+    elem_cs_t  held;
+    elem_cs_t  shifted;
+    elem_cs_t  loaded;
+    elem_cs_t  log_next;
+    elem_acc_t operand;
+    logic      complement;
     w_update = i_add_valid || i_first || i_step || i_log_step;
-    w_sum_nxt = w_sum_r;
-    w_carry_nxt = w_carry_r;
-    if (i_first || i_step || i_log_step) begin
-      w_sum_nxt   = {w_sum_r[W_BITS-5:0], 4'd0};
-      w_carry_nxt = {w_carry_r[WD-2:0], 1'b0};
-    end
+    held.digits = elem_acc_t'(w_sum_r);
+    held.carries = ELEM_CS_DIGITS'(w_carry_r);
+    shifted.digits = elem_acc_t'({w_sum_r[W_BITS-5:0], 4'd0});
+    shifted.carries = ELEM_CS_DIGITS'({w_carry_r[WD-2:0], 1'b0});
+
+    operand = elem_acc_t'(i_addend);
+    complement = 1'b0;
     if (i_first) begin
-      {w_carry_nxt, w_sum_nxt} =
-          cs_add(w_sum_nxt, w_carry_nxt, elem_r_first_term(first_index), 1'b1);
+      operand = elem_acc_t'(first_term);
+      complement = 1'b1;
+    end else if (repeat_step) begin
+      operand = elem_acc_t'(repeat_term);
     end else if (i_step) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, step_term, 1'b0);
-    end else if (i_log_step) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, wrap_term, !log_negative);
-      {w_carry_nxt, w_sum_nxt} = cs_add_raw(w_sum_nxt, w_carry_nxt, units_term, log_negative);
-      {w_carry_nxt, w_sum_nxt} = cs_add_raw(w_sum_nxt, w_carry_nxt, tens_term, log_negative);
-    end else if (i_add_valid) begin
-      {w_carry_nxt, w_sum_nxt} = cs_add(w_sum_nxt, w_carry_nxt, i_addend, 1'b0);
+      operand = elem_acc_t'(step_term);
     end
+    loaded = elem_cs_add((i_first || (i_step && !repeat_step)) ? shifted : held, operand,
+                         complement, complement);
+
+    log_next = elem_cs_add(shifted, elem_acc_t'(wrap_term), !log_negative, !log_negative);
+    log_next = elem_cs_add(log_next, elem_acc_t'(units_term), 1'b0, log_negative);
+    log_next = elem_cs_add(log_next, elem_acc_t'(tens_term), 1'b0, log_negative);
+
+    w_sum_nxt = i_log_step ? log_next.digits[W_BITS-1:0] : loaded.digits[W_BITS-1:0];
+    w_carry_nxt = i_log_step ? log_next.carries[WD-1:0] : loaded.carries[WD-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -268,259 +243,39 @@ module vdf_elem_iter
     end
   end
 
-  // remainder left after the last digit, resolved for the final correction
-  elem_r_w_t w_carry_digits;
-  elem_r_w_t w_resolved;
-  elem_r_w_t w_final_r;
-  // the remainder wraps modulo its width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic w_carry_out;
-  logic w_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    w_carry_digits = '0;
-    for (int i = 0; i < WD; i++) w_carry_digits[4*i] = w_carry_r[i];
-  end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(WD)
-  ) u_w_resolve (
-      .i_x       (w_sum_r),
-      .i_y       (w_carry_digits),
-      .i_carry   (1'b0),
-      .o_sum     (w_resolved),
-      .o_carry   (w_carry_out),
-      .o_all_nine(w_all_nine)
+  // product E and the final correction
+  vdf_elem_prod #(
+      .INDEX_W(ITER_INDEX_W)
+  ) u_prod (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_d128   (i_d128),
+      .i_first  (i_first),
+      .i_first_e(first_e),
+      .i_step   (i_step),
+      .i_index  (i_index),
+      .i_digit  (digit),
+      .i_settle (i_settle),
+      .i_correct(i_correct),
+      .i_w_sum  (w_sum_r),
+      .i_w_carry(w_carry_r),
+      .o_e      (o_e)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (i_settle) w_final_r <= w_resolved;
-  end
-
-  // E + E*L is taken as E + L, which leaves an error of (1-E)*L. The shift is J+1, fixed by the
-  // format.
-  elem_r_e_t correction;
-
-  always_comb begin
-    logic [E_BITS+W_BITS-1:0] extended;
-    extended = {{E_BITS{w_final_r[W_BITS-1]}}, w_final_r};
-    for (int i = 0; i < ED; i++) begin
-      if (w_final_r[W_BITS-1-:4] >= 4'd5) extended[W_BITS+4*i+:4] = 4'd9;
-      else extended[W_BITS+4*i+:4] = 4'd0;
-    end
-    correction = i_d128 ? E_BITS'(extended >> (4 * (ELEM_R_ITER_D128 + 1))) :
-        E_BITS'(extended >> (4 * (ELEM_R_ITER_D64 + 1)));
-  end
-
-  // Product E, one iteration behind the digit, in carry-save form so that no carry chain sits in
-  // the step. Digits 0 to 43 hold a BCD sum digit and a carry bit. The integer digit T is kept
-  // exact in two's complement, from -1 to 2, because a carry still pending in the lower digits
-  // would otherwise wrap it to 9 and corrupt the multiple.
-  localparam int LD = ED - 1;
-  localparam int L_BITS = 4 * LD;
-
-  elem_r_e_t                      e_sum_r;
-  logic        [          LD-1:0] e_carry_r;
-  logic                           e_pending_r;
-  logic        [ITER_INDEX_W-1:0] e_index_r;
-  logic                           e_big_r;
-  logic                           e_one_r;
-  logic                           e_two_r;
-  logic                           e_small_neg_r;
-  logic        [             3:0] e_magnitude_r;
-  logic                           e_negative_r;
-  logic signed [             3:0] e_top;
-  logic        [      L_BITS+3:0] e_guard;
-  logic        [          LD-1:0] e_carry_shifted;
-  logic        [      L_BITS-1:0] multiple_five;
-  logic        [      L_BITS-1:0] multiple_two;
-  logic        [      L_BITS-1:0] multiple_one;
-  logic        [      L_BITS-1:0] top_term;
-  logic                           top_neg;
-  elem_r_e_t                      step_sum;
-  logic        [          LD-1:0] step_carry;
-
-  // digit decode for the next E step
-  logic        [             3:0] digit_magnitude;
-
-  assign digit_magnitude = digit[4] ? 4'(-digit) : 4'(digit);
-
-  always_ff @(posedge i_clk) begin
-    if (i_step) begin
-      e_index_r <= i_index;
-      e_big_r <= digit_magnitude >= 4'd3;
-      e_one_r <= digit_magnitude == 4'd1 || digit_magnitude == 4'd4;
-      e_two_r <= digit_magnitude == 4'd2 || digit_magnitude == 4'd3;
-      e_small_neg_r <= digit[4] ^ (digit_magnitude >= 4'd3);
-      e_magnitude_r <= digit_magnitude;
-      e_negative_r <= digit[4];
-    end
-  end
-
-  assign e_top = e_sum_r[4*LD+:4];
-
-  // lower sum digits shifted right by j, with one digit below for the multiples
-  assign e_guard = {e_sum_r[L_BITS-1:0], 4'd0} >> (4 * e_index_r);
-  assign e_carry_shifted = e_carry_r >> e_index_r;
-
-  always_comb begin
-    multiple_one = e_guard[L_BITS+3:4];
-    for (int i = 0; i < LD; i++) begin
-      logic upper_odd;
-      upper_odd = e_guard[4*(i+1)];
-      multiple_five[4*i+:4] = (e_guard[4*i+:4] >> 1) + (upper_odd ? 4'd5 : 4'd0);
-    end
-    for (int i = 0; i < LD; i++) begin
-      logic [4:0] twice;
-      logic lower_carry;
-      twice = {e_guard[4*(i+1)+:4], 1'b0};
-      lower_carry = e_guard[4*i+:4] >= 4'd5;
-      multiple_two[4*i+:4] = (twice >= 5'd10 ? 4'(twice - 5'd10) : twice[3:0]) + 4'(lower_carry);
-    end
-  end
-
-  // e T 10^(44-j), at most 10 in magnitude
-  always_comb begin
-    logic [3:0] top_magnitude;
-    logic [4:0] product;
-    logic [7:0] product_digits;
-    top_magnitude = e_top[3] ? 4'(-e_top) : 4'(e_top);
-    product = 5'(e_magnitude_r) * 5'(top_magnitude);
-    product_digits = product >= 5'd10 ? {4'd1, 4'(product - 5'd10)} : {4'd0, product[3:0]};
-    top_term = L_BITS'({product_digits, {L_BITS{1'b0}}} >> (4 * e_index_r));
-    top_neg = product != '0 && (e_negative_r ^ e_top[3]);
-  end
-
-  // S + H + e (S + H) 10^-j: six digit vectors summed per digit (at most 50), then the tens
-  // folded into the next digit, which leaves a carry bit. Each negated vector lowers T by one.
-  always_comb begin
-    logic big_neg;
-    logic small_neg;
-    logic carry_neg;
-    logic [3:0] big_digit;
-    logic [3:0] small_digit;
-    logic [3:0] carry_digit;
-    logic [3:0] top_digit;
-    logic [5:0] total;
-    logic [2:0] high_digit[LD];
-    logic [3:0] low_digit[LD];
-    logic [4:0] folded;
-    logic top_carry;
-    big_neg   = e_big_r && e_negative_r;
-    small_neg = (e_one_r || e_two_r) && e_small_neg_r;
-    carry_neg = e_negative_r && e_magnitude_r != '0;
-    for (int i = 0; i < LD; i++) begin
-      big_digit   = e_big_r ? multiple_five[4*i+:4] : 4'd0;
-      small_digit = e_one_r ? multiple_one[4*i+:4] : (e_two_r ? multiple_two[4*i+:4] : 4'd0);
-      carry_digit = e_carry_shifted[i] ? e_magnitude_r : 4'd0;
-      top_digit   = top_term[4*i+:4];
-      if (big_neg) big_digit = 4'd9 - big_digit;
-      if (small_neg) small_digit = 4'd9 - small_digit;
-      if (carry_neg) carry_digit = 4'd9 - carry_digit;
-      if (top_neg) top_digit = 4'd9 - top_digit;
-      total = 6'(e_sum_r[4*i+:4]) + 6'(e_carry_r[i]) + 6'(big_digit) + 6'(small_digit) +
-          6'(carry_digit) + 6'(top_digit);
-      if (i == 0) total = total + 6'(big_neg) + 6'(small_neg) + 6'(carry_neg) + 6'(top_neg);
-      high_digit[i] = total >= 6'd50 ? 3'd5 : total >= 6'd40 ? 3'd4 : total >= 6'd30 ? 3'd3 :
-          total >= 6'd20 ? 3'd2 : total >= 6'd10 ? 3'd1 : 3'd0;
-      low_digit[i] = 4'(total - 6'(high_digit[i]) * 6'd10);
-    end
-    step_carry = '0;
-    top_carry  = 1'b0;
-    for (int i = 0; i < LD; i++) begin
-      folded = 5'(low_digit[i]) + (i == 0 ? 5'd0 : 5'(high_digit[i-1]));
-      if (folded >= 5'd10) begin
-        step_sum[4*i+:4] = 4'(folded - 5'd10);
-        if (i < LD - 1) step_carry[i+1] = 1'b1;
-        else top_carry = 1'b1;
-      end else begin
-        step_sum[4*i+:4] = folded[3:0];
-      end
-    end
-    step_sum[4*LD+:4] = 4'(e_top - 4'(big_neg) - 4'(small_neg) - 4'(carry_neg) - 4'(top_neg) +
-                          4'(high_digit[LD-1]) + 4'(top_carry));
-  end
-
-  // resolve: S + H + correction to two operands, then one carry chain
-  elem_r_e_t resolve_sum;
-  elem_r_e_t resolve_carry;
-  elem_r_e_t e_resolved;
-  // the sum wraps modulo the register width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      e_carry_out;
-  logic      e_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    elem_r_e_t sum_digits;
-    logic [ED-1:0] carry_bits;
-    sum_digits = e_sum_r;
-    if (e_top < 0) sum_digits[4*LD+:4] = 4'(e_top) + 4'd10;
-    carry_bits = {1'b0, e_carry_r};
-    resolve_carry = '0;
-    for (int i = 0; i < ED; i++) begin
-      logic [4:0] total;
-      total = {1'b0, sum_digits[4*i+:4]} + 5'(carry_bits[i]) + {1'b0, correction[4*i+:4]};
-      if (total >= 5'd10) begin
-        resolve_sum[4*i+:4] = 4'(total - 5'd10);
-        if (i < ED - 1) resolve_carry[4*(i+1)] = 1'b1;
-      end else begin
-        resolve_sum[4*i+:4] = total[3:0];
-      end
-    end
-  end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(ED)
-  ) u_e_add (
-      .i_x       (resolve_sum),
-      .i_y       (resolve_carry),
-      .i_carry   (1'b0),
-      .o_sum     (e_resolved),
-      .o_carry   (e_carry_out),
-      .o_all_nine(e_all_nine)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e_pending_r <= 1'b0;
-    end else begin
-      e_pending_r <= i_step;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_first) begin
-      e_sum_r   <= elem_r_e_t'(elem_r_first_e(first_index)) << (4 * (ELEM_R_FRAC - 3));
-      e_carry_r <= '0;
-    end else if (i_correct) begin
-      e_sum_r   <= e_resolved;
-      e_carry_r <= '0;
-    end else if (e_pending_r) begin
-      e_sum_r   <= step_sum;
-      e_carry_r <= step_carry;
-    end
-  end
 
   assign o_west = log_field;
-  assign o_e = e_sum_r;
 
 `ifndef SYNTHESIS
   // every selected digit has a row
+  logic [3:0] digit_magnitude;
+
+  assign digit_magnitude = digit[4] ? 4'(-digit) : 4'(digit);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_step |-> digit_magnitude <= 4'(ELEM_R_DIGIT_MAX) &&
       (i_index != ITER_INDEX_W'(2) || digit_magnitude <= 4'd1));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> i_index >= ITER_INDEX_W'(2) && i_index <= ITER_INDEX_W'(ELEM_R_ITER_D128));
-
-  // the exact integer digit of E stays in its range
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e_pending_r |=> e_top >= -4'sd1 && e_top <= 4'sd2);
-
-  // E is resolved before it is read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_correct |=> e_carry_r == '0);
+      i_step |-> i_index >= ITER_INDEX_W'(1) && i_index <= ITER_INDEX_W'(ELEM_R_ITER_D128));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_log_step |-> i_index >= ITER_INDEX_W'(2));

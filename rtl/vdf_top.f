@@ -3,6 +3,7 @@ rtl/vdf_round_pkg.sv
 rtl/vdf_mul_pkg.sv
 rtl/vdf_div_pkg.sv
 rtl/vdf_elem_pkg.sv
+rtl/vdf_elem_types_pkg.sv
 rtl/vdf_reserve.sv
 rtl/vdf_operand_select.sv
 rtl/vdf_issue.sv
@@ -26,7 +27,15 @@ rtl/vdf_div_select.sv
 rtl/vdf_div_step.sv
 rtl/vdf_div_final.sv
 rtl/vdf_div.sv
+rtl/vdf_elem_k_rom.sv
+rtl/vdf_elem_first_rom.sv
+rtl/vdf_elem_row_rom.sv
+rtl/vdf_elem_log_rom.sv
+rtl/vdf_elem_series_rom.sv
+rtl/vdf_elem_log_first_rom.sv
+rtl/vdf_elem_c1_rom.sv
 rtl/vdf_elem_arg.sv
+rtl/vdf_elem_prod.sv
 rtl/vdf_elem_iter.sv
 rtl/vdf_elem_log.sv
 rtl/vdf_elem_final.sv
