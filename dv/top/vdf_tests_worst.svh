@@ -14,8 +14,8 @@
   localparam int WORST_LEAD = 12;
 
   // o_req after i_valid when every pass is granted as it is requested
-  localparam int WORST_REQUEST_D64[5] = '{37, 26, 37, 42, 42};
-  localparam int WORST_REQUEST_D128[5] = '{56, 44, 56, 60, 60};
+  localparam int WORST_REQUEST_D64[5] = '{38, 27, 38, 42, 42};
+  localparam int WORST_REQUEST_D128[5] = '{57, 45, 57, 60, 60};
 
   // The placement assumes passes that wait four cycles for the array and a first request two
   // cycles after i_valid (three for exp, after its exponent estimate).
