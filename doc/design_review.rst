@@ -66,7 +66,7 @@ The architecture was reviewed before design work against the requirements alone,
    * - Decimal64 exp, ln and 10^x issued among a decimal64 FMA stream wait for their borrowed passes behind the booked array cycles, and their result waits behind the round slots booked after ``o_req``. With decimal128 multiplies placed just before each borrow request and just before ``o_req``, exp and 10^x take 55 cycles in vdf_elem and ln and log10 60, against 48.
      - high
      - vdf_issue books every pass cycle that the function and format can use when the elementary operation issues, and vdf_elem announces its request 14 cycles ahead, so that the round pair is booked beyond the reach of every other booking. Passes and the announced result never wait.
-     - ``top_elem_worst`` (placed multiplies and adds swept over every alignment, 55 and 60 cycles before the fix, 38 and 43 after), ``top_elem_contention``, ``ctrl_elem_booking``, and the bound assertions of vdf_elem and vdf_top
+     - ``top_elem_worst`` (placed multiplies and adds swept over every alignment, 55 and 60 cycles before the fix, 39 and 43 after the fix and the repeated antilogarithm step), ``top_elem_contention``, ``ctrl_elem_booking``, and the bound assertions of vdf_elem and vdf_top
    * - The carry-save E step sums six digit vectors per position (up to 50), and one transfer of the tens would leave a position value up to 14, outside one BCD digit and one carry bit.
      - medium
      - The RTL folds the tens of each column into the next position and then splits that sum (0 to 14) again into a digit and a carry bit, so the stored form holds. The manual states both folds.

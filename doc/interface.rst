@@ -566,8 +566,8 @@ An elementary operation books the multiplier cycles of its borrowed passes when 
      - Decimal64
      - Decimal128
    * - exp, 10^x
-     - 38
-     - 57
+     - 39
+     - 58
    * - ln, log10
      - 43
      - 61
