@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import json
 import os
 import re
 import signal
@@ -11,6 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
 TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 
 running = set()
 running_lock = threading.Lock()
@@ -39,6 +41,12 @@ def read_times(path):
     return times
 
 
+# the testbench and vector files that a test command reads from the build, with their times
+def input_times(command, build):
+    paths = [build + path for path in re.findall(r"\$BUILD(/[^\s=]+)", command)]
+    return {path: os.stat(path).st_mtime_ns if os.path.exists(path) else None for path in paths}
+
+
 def job_count(variable="VDF_TEST_JOBS"):
     value = os.environ.get(variable, "")
     if value:
@@ -49,7 +57,7 @@ def job_count(variable="VDF_TEST_JOBS"):
 
 
 # every command runs in its own session, so a time-out or an interrupt can kill the whole group
-def run(command, log, env):
+def run(command, log, env, timeout=TIMEOUT):
     start = time.time()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdin=subprocess.DEVNULL,
@@ -59,7 +67,7 @@ def run(command, log, env):
             if stopping.is_set():
                 os.killpg(process.pid, signal.SIGKILL)
         try:
-            code = process.wait(timeout=TIMEOUT)
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
@@ -96,11 +104,12 @@ def main():
         print(f"test: no such test {' '.join(unknown)}")
         return 1
     tests = [test for test in tests if not only or test[0] in only]
+    command_of = {name: command for name, _, command in tests}
 
     # builds, side by side in one make, so that their compiles share its job slots; the largest starts first
     targets = sorted(dict.fromkeys(test[1] for test in tests), key=lambda target: target != "top-tb")
     log = os.path.join(log_dir, "build.log")
-    output, code, _ = run(f"make -s -j{job_count('NPROC')} {' '.join(targets)}", log, env)
+    output, code, _ = run(f"make -s -j{job_count('NPROC')} {' '.join(targets)}", log, env, BUILD_TIMEOUT)
     if code != 0:
         print(output.rstrip()[-3000:])
         print(f"test: build of {' '.join(targets)} failed, see {os.path.relpath(log, ROOT)} "
@@ -110,6 +119,17 @@ def main():
     # simulations, longest recorded first
     times_path = os.path.join(log_dir, "times.txt")
     times = read_times(times_path)
+    results_path = os.path.join(log_dir, "results.json")
+    results = {}
+    if os.path.exists(results_path):
+        with open(results_path) as handle:
+            results = json.load(handle)
+    inputs = {}
+    for name, _, command in tests:
+        inputs[name] = input_times(command, build)
+        results.pop(name, None)
+        if os.path.exists(os.path.join(log_dir, name + ".dat")):
+            os.remove(os.path.join(log_dir, name + ".dat"))
     order = sorted(tests, key=lambda test: -times.get(test[0], float("inf")))
     pool = ThreadPoolExecutor(max_workers=job_count())
     futures = {name: pool.submit(run, f"{command} +verilator+coverage+file+{os.path.join(log_dir, name + '.dat')}",
@@ -125,7 +145,11 @@ def main():
             counts = RESULT.findall(output)
             checks = sum(int(p) for _, p, _ in counts)
             errors = sum(int(f) for _, _, f in counts)
-            ok = code == 0 and counts and errors == 0 and checks > 0
+            ok = code == 0 and bool(counts) and errors == 0 and checks > 0
+            data = os.path.join(log_dir, name + ".dat")
+            results[name] = {"command": command_of[name], "inputs": inputs[name], "passed": ok, "checks": checks,
+                             "errors": errors, "code": code,
+                             "data_mtime": os.stat(data).st_mtime_ns if os.path.exists(data) else None}
             verdict = "pass" if ok else "FAIL"
             if not ok and name in known:
                 verdict = "known"
@@ -150,6 +174,9 @@ def main():
     with open(times_path, "w") as handle:
         for name, seconds in sorted(times.items()):
             handle.write(f"{name} {seconds:.1f}\n")
+    # make coverage takes the data of these runs while the testbench and the command are unchanged
+    with open(results_path, "w") as handle:
+        json.dump(results, handle, indent=1, sort_keys=True)
     for name in known_failed:
         print(f"known issue: {name} fails ({known[name]})")
     for name in fixed:

@@ -155,7 +155,35 @@ def run_test(build, testbenches, test):
     passed = code == 0 and bool(counts) and errors == 0 and checks > 0
     has_data = os.path.exists(data) and os.path.getsize(data) > 0
     return {"name": name, "passed": passed, "checks": checks, "errors": errors, "code": code,
-            "data": has_data, "seconds": time.time() - start}
+            "data": has_data, "seconds": time.time() - start, "earlier": False}
+
+
+# A test that make test has run on the same testbench binary with the same command leaves its data
+# and verdict in the log folder of the testbenches, and that run is taken instead of a second one.
+def earlier_run(build, testbenches, test):
+    name, _, command = test
+    path = os.path.join(testbenches, "logs", "results.json")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        record = json.load(handle).get(name)
+    source = os.path.join(testbenches, "logs", name + ".dat")
+    inputs = [testbenches + path for path in re.findall(r"\$BUILD(/[^\s=]+)", command)]
+    if not record or record["command"] != command or not inputs or sorted(record["inputs"]) != sorted(inputs):
+        return None
+    if any(not os.path.exists(path) or os.stat(path).st_mtime_ns != record["inputs"][path] for path in inputs):
+        return None
+    data = os.path.join(build, "data", name + ".dat")
+    if os.path.exists(data):
+        os.remove(data)
+    if record["data_mtime"] is not None:
+        if not os.path.exists(source) or os.stat(source).st_mtime_ns != record["data_mtime"]:
+            return None
+        shutil.copyfile(source, data)
+    shutil.copyfile(os.path.join(testbenches, "logs", name + ".log"), os.path.join(build, "logs", name + ".log"))
+    return {"name": name, "passed": record["passed"], "checks": record["checks"], "errors": record["errors"],
+            "code": record["code"], "data": record["data_mtime"] is not None and os.path.getsize(data) > 0,
+            "seconds": 0.0, "earlier": True}
 
 
 def parse_data(path):
@@ -313,13 +341,15 @@ def main():
     results = []
     if not args.no_run:
         order = sorted(tests, key=lambda test: -timing.get(test[0], 0.0))
+        earlier = {test[0]: earlier_run(build, testbenches, test) for test in order}
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            for result in pool.map(lambda test: run_test(build, testbenches, test), order):
+            for result in pool.map(lambda test: earlier[test[0]] or run_test(build, testbenches, test), order):
                 results.append(result)
                 verdict = "pass" if result["passed"] else ("known" if result["name"] in known else "FAIL")
                 print(f"{result['name']:28s} {verdict:6s} {result['checks']:8d} checks "
-                      f"{result['errors']:6d} errors {result['seconds']:7.1f} s", flush=True)
-        timing.update({result["name"]: result["seconds"] for result in results})
+                      f"{result['errors']:6d} errors "
+                      + ("  run of make test" if result["earlier"] else f"{result['seconds']:7.1f} s"), flush=True)
+        timing.update({result["name"]: result["seconds"] for result in results if not result["earlier"]})
         with open(timing_path, "w") as handle:
             json.dump(timing, handle, indent=1, sort_keys=True)
         for result in results:
