@@ -27,8 +27,12 @@ export CCACHE_DIR ?= $(BUILD)/ccache
 export CCACHE_BASEDIR := $(ROOT)
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros
+
+# The generated code is compiled at -O1, which runs the top-level tests as fast as Verilator's default -Os
+# and compiles in little more than half the time.
+TB_OPT ?= -O1
 VCOMPILE = $(MAKE) $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC)) -C $(BUILD)/$(1) -f $(2).mk OBJCACHE=$(OBJCACHE) \
-  >>$(BUILD)/$(1)-tb.log 2>&1
+  OPT_FAST=$(TB_OPT) >>$(BUILD)/$(1)-tb.log 2>&1
 MODEL_C := $(wildcard dv/model/*.c)
 TOP_TB_F := dv/top/vdf_tb.f
 CTRL_TB_F := dv/ctrl/tb_ctrl.f
@@ -62,23 +66,28 @@ test: $(BUILD)
 coverage: | $(BUILD)
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage
 
+# the proofs run side by side, the longest first; each task is named unit-task after its .sby file
+FORMAL_TASKS := issue-head issue-bound issue-order retire-order retire-bound
+JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC))
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim-retire formal-sim-issue
 formal: | $(BUILD)
-	sby -f dv/formal/vdf_retire.sby -d $(BUILD)/formal/retire_order order
-	sby -f dv/formal/vdf_retire.sby -d $(BUILD)/formal/retire_bound bound
-	sby -f dv/formal/vdf_issue.sby -d $(BUILD)/formal/issue_order order
-	sby -f dv/formal/vdf_issue.sby -d $(BUILD)/formal/issue_head head
-	sby -f dv/formal/vdf_issue.sby -d $(BUILD)/formal/issue_bound bound
+	$(MAKE) $(JOBS) $(addprefix formal-,$(FORMAL_TASKS))
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%: | $(BUILD)
+	sby -f dv/formal/vdf_$(word 1,$(subst -, ,$*)).sby -d $(BUILD)/formal/$(subst -,_,$*) $(word 2,$(subst -, ,$*))
 
 # the proved properties again, as concurrent assertions under random legal stimulus
-FORMAL_SIM := $(VERILATOR) --binary --assert --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
+FORMAL_SIM := $(VERILATOR) --binary --build-jobs $(NPROC) --assert --timing -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM
+FORMAL_SIM_retire := rtl/vdf_pkg.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv \
+  dv/formal/vdf_retire_formal_tb.sv
+FORMAL_SIM_issue := rtl/vdf_pkg.sv rtl/vdf_operand_select.sv rtl/vdf_reserve.sv rtl/vdf_issue.sv \
+  dv/formal/vdf_issue_formal.sv dv/formal/vdf_issue_formal_tb.sv
 formal-sim: | $(BUILD)
-	$(FORMAL_SIM) --top-module vdf_retire_formal_tb -Mdir $(BUILD)/formal/sim_retire -o tb \
-	  rtl/vdf_pkg.sv rtl/vdf_regfile.sv rtl/vdf_retire.sv dv/formal/vdf_retire_formal.sv dv/formal/vdf_retire_formal_tb.sv
-	$(BUILD)/formal/sim_retire/tb
-	$(FORMAL_SIM) --top-module vdf_issue_formal_tb -Mdir $(BUILD)/formal/sim_issue -o tb \
-	  rtl/vdf_pkg.sv rtl/vdf_operand_select.sv rtl/vdf_reserve.sv rtl/vdf_issue.sv dv/formal/vdf_issue_formal.sv \
-	  dv/formal/vdf_issue_formal_tb.sv
-	$(BUILD)/formal/sim_issue/tb
+	$(MAKE) $(JOBS) formal-sim-retire formal-sim-issue
+
+formal-sim-retire formal-sim-issue: formal-sim-%: | $(BUILD)
+	$(FORMAL_SIM) --top-module vdf_$*_formal_tb -Mdir $(BUILD)/formal/sim_$* -o tb $(FORMAL_SIM_$*)
+	$(BUILD)/formal/sim_$*/tb
 
 model-check: $(BUILD)
 	python3 dv/model/check_model.py --build $(BUILD)/model
