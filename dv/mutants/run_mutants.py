@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -14,7 +15,19 @@ RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
 
 def load_rows():
     with open(TABLE) as handle:
-        return [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+        return [(number, line.rstrip("\n").split("\t")) for number, line in enumerate(handle, 1)
+                if line.strip() and not line.startswith("#")]
+
+
+# every row names a test of dv/tests.txt, an eqy proof or a waiver with its reason
+def row_error(row, commands):
+    if len(row) < 6 or not all(row[:6]) or not row[2].isdigit():
+        return "expected id, file, line, old text, new text and test"
+    if row[5] == "waived":
+        return None if len(row) > 6 and row[6] else "waiver without a reason"
+    if row[5].startswith("eqy "):
+        return None if len(row[5].split()) == 2 else "expected eqy and one module"
+    return None if row[5] in commands else f"no test {row[5]} in dv/tests.txt"
 
 
 def test_commands():
@@ -28,7 +41,9 @@ def test_commands():
     return commands
 
 
-# the other modules are unchanged, so they stay black boxes in the proof
+# The other modules are unchanged, so they stay black boxes in the proof. Each partition is tried with
+# the SAT-based equivalence check of Yosys first, which takes a fraction of a second where a run of sby
+# takes seconds, and sby proves whatever it leaves.
 EQY = """[gold]
 read_slang {gold} --top {top} {boxes}
 prep -top {top}
@@ -38,6 +53,10 @@ memory_map
 read_slang {gate} --top {top} {boxes}
 prep -top {top}
 memory_map
+
+[strategy sat]
+use sat
+depth 5
 
 [strategy sby]
 use sby
@@ -59,7 +78,7 @@ def prove_equivalent(tree, top):
         handle.write(EQY.format(top=top, boxes=boxes,
                                 gold=" ".join(os.path.join(ROOT, f) for f in files),
                                 gate=" ".join(os.path.join(tree, f) for f in files)))
-    command = ["eqy", "-j", str(os.cpu_count() or 2), "-f", config, "-d", os.path.join(tree, "eqy")]
+    command = ["eqy", "-j", str(len(os.sched_getaffinity(0))), "-f", config, "-d", os.path.join(tree, "eqy")]
     run = subprocess.run(command, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                          text=True)
     with open(os.path.join(tree, "mutant.log"), "w") as handle:
@@ -93,10 +112,12 @@ def run_one(row, commands, build, makeflags):
         return ident, prove_equivalent(tree, test.split()[1])
     env = dict(os.environ, BUILD=os.path.join(tree, "build"), MAKEFLAGS=makeflags)
     target, command = commands[test]
+    start = time.time()
     build_run = subprocess.run(f"make -s {target}", shell=True, cwd=tree, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if build_run.returncode != 0:
         return ident, "not built"
+    built = time.time()
     try:
         run = subprocess.run(command, shell=True, cwd=tree, env=env, timeout=1200,
                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -105,9 +126,10 @@ def run_one(row, commands, build, makeflags):
     with open(os.path.join(tree, "mutant.log"), "w") as handle:
         handle.write(run.stdout)
     counts = RESULT.findall(run.stdout)
+    seconds = f" (build {built - start:.0f} s, run {time.time() - built:.0f} s)"
     if run.returncode != 0 or not counts or any(int(failed) for _, _, failed in counts):
-        return ident, "killed"
-    return ident, "survived"
+        return ident, "killed" + seconds
+    return ident, "survived" + seconds
 
 
 # The mutant builds join one job server, so that a late build can compile on the slots that
@@ -134,20 +156,28 @@ def main():
     # the compiler cache of the main build serves every generated file that a mutant leaves unchanged
     os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(main_build), "ccache"))
     commands = test_commands()
-    rows = [row for row in load_rows() if row[5] and (not args.ids or row[0] in args.ids)]
+    rows = load_rows()
+    errors = [f"{os.path.relpath(TABLE, ROOT)}:{number}: {row_error(row, commands)}"
+              for number, row in rows if row_error(row, commands)]
+    if errors:
+        print("\n".join(errors))
+        return 1
+    rows = [row for _, row in rows if not args.ids or row[0] in args.ids]
+
+    # the builds of the top-level testbench are the longest, so they start first
+    rows.sort(key=lambda row: row[5] not in commands or commands[row[5]][0] != "top-tb")
     descriptor, makeflags = job_server(build, args.jobs)
-    with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, commands, build, makeflags), rows))
-    os.close(descriptor)
     passed = failed = waived = 0
-    for (ident, verdict), row in zip(results, rows):
-        print(f"{ident} {row[1]}:{row[2]} {row[5] if row[5] != 'waived' else ''}: {verdict}")
-        if verdict.startswith("waived"):
-            waived += 1
-        elif verdict in ("killed", "equivalent (eqy)"):
-            passed += 1
-        else:
-            failed += 1
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for (ident, verdict), row in zip(pool.map(lambda row: run_one(row, commands, build, makeflags), rows), rows):
+            print(f"{ident} {row[1]}:{row[2]} {row[5] if row[5] != 'waived' else ''}: {verdict}", flush=True)
+            if verdict.startswith("waived"):
+                waived += 1
+            elif verdict.startswith("killed") or verdict == "equivalent (eqy)":
+                passed += 1
+            else:
+                failed += 1
+    os.close(descriptor)
     if waived > 2:
         print(f"more than two mutants are waived ({waived})")
         failed += 1
