@@ -86,6 +86,7 @@ formal-sim: | $(BUILD)
 	$(MAKE) $(JOBS) formal-sim-retire formal-sim-issue
 
 formal-sim-retire formal-sim-issue: formal-sim-%: | $(BUILD)
+	mkdir -p $(BUILD)/formal
 	$(FORMAL_SIM) --top-module vdf_$*_formal_tb -Mdir $(BUILD)/formal/sim_$* -o tb $(FORMAL_SIM_$*)
 	$(BUILD)/formal/sim_$*/tb
 
