@@ -14,9 +14,12 @@ GATE = os.path.join(ROOT, "dv", "gate")
 NETLIST = "{0}/results/asap7/{0}/base/1_2_yosys.v"
 RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
 UNKNOWN = re.compile(r"^gate_reset: cycle \d+: (o_\w+) is \S+, not known", re.M)
+STIMULUS = re.compile(r"^gate_ops: (\d+) dispatches on both lanes in one cycle, (\d+) store cycles under "
+                      r"backpressure, (\d+) flushes, (\d+) traps$", re.M)
 SEQ_CELL = re.compile(r"^\s*((?:DFF|SDF|ICG|DHL|DLL)\w*_ASAP7_75t_R)\s", re.M)
 COMB_LIBS = ["AO", "OA", "SIMPLE", "INVBUF"]
 MODEL_SOURCES = ["vdf_num.c", "vdf_codec.c", "vdf_ops.c", "vdf_elem.c"]
+VECTOR_FIELDS = 17
 
 
 def fail(message):
@@ -114,14 +117,14 @@ def gate_vectors(args):
     driver = os.path.join(out, "gate_vectors")
     sources = [os.path.join(ROOT, "dv", "model", name) for name in MODEL_SOURCES]
     command = ["gcc", "-std=c11", "-O2", "-Wall", "-Wextra", "-Werror", "-I" + os.path.join(ROOT, "dv", "model"),
-               "-o", driver, os.path.join(GATE, "gate_vectors.c")] + sources + ["-lm"]
+               "-I" + os.path.join(ROOT, "include"), "-o", driver, os.path.join(GATE, "gate_vectors.c")] + sources + ["-lm"]
     output, code, _ = run(command, os.path.join(out, "vectors-build.log"), args.timeout)
     if code != 0:
         print(output[-3000:])
         fail("the vector driver did not build")
     output, code, _ = run([driver], os.path.join(out, "vectors.log"), args.timeout)
     lines = output.splitlines()[1:]
-    if code != 0 or not lines or any(len(line.split()) != 12 for line in lines):
+    if code != 0 or not lines or any(len(line.split()) != VECTOR_FIELDS for line in lines):
         print(output[-3000:])
         fail("the vector driver failed or printed an unparsed line")
     path = os.path.join(out, "gate_vectors.txt")
@@ -153,6 +156,11 @@ def gate_reset(args, netlists, top_netlist, comb, seq):
         passed = counts is not None and counts[0] > 0 and counts[1] == 0
         if name == "gate_ops":
             passed = passed and f"gate_ops: {count} operations" in output
+            # the run must have offered both lanes at once, held stores, flushed and trapped
+            stimulus = STIMULUS.search(output)
+            passed = passed and stimulus is not None and all(int(value) > 0 for value in stimulus.groups())
+            if stimulus:
+                print(f"gate_ops: {stimulus.group(0)[len('gate_ops: '):]}", flush=True)
         named = sorted(set(UNKNOWN.findall(output))) if name == "gate_reset" else []
         print(f"{name}: {'pass' if passed else 'FAIL'} in {seconds:.0f} s, "
               f"{counts[0] if counts else 0} passed, {counts[1] if counts else 'no'} failed"
