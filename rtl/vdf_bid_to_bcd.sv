@@ -1,4 +1,6 @@
-module vdf_bid_to_bcd #(
+module vdf_bid_to_bcd
+  import vdf_unpack_pkg::*;
+#(
     parameter int BIN_W = 113,
     parameter int NUM_DIGITS = 34
 ) (
@@ -15,54 +17,12 @@ module vdf_bid_to_bcd #(
   localparam int SUM_W = $clog2(9 * BIN_W + 2);
   localparam int HIGH_W = SUM_W - 5;
 
-  // the BCD of 32 times the high part must stay below 1,000
-  if (SUM_W > 10) begin : g_width_check
-    $error("column sums wider than 10 bits need a larger high table");
+  // the package tables stop at 113 bits, 34 digits and a 5-bit high part
+  if (BIN_W > CONVERT_BIN_W || NUM_DIGITS > CONVERT_DIGITS || HIGH_W > HIGH_TABLE_W) begin : g_width_check
+    $error("the converter is wider than the tables of vdf_unpack_pkg");
   end
 
-  typedef logic [BIN_W-1:0][4*NUM_DIGITS-1:0] weight_t;
-
-  function automatic weight_t pow2_weights();
-    weight_t weights;
-    logic [4*NUM_DIGITS-1:0] power;
-    logic [4:0] doubled;
-    logic carry;
-    power = '0;
-    power[0] = 1'b1;
-    for (int k = 0; k < BIN_W; k++) begin
-      weights[k] = power;
-      carry = 1'b0;
-      for (int d = 0; d < NUM_DIGITS; d++) begin
-        doubled = {power[4*d+:4], carry};
-        carry = doubled >= 5'd10;
-        power[4*d+:4] = carry ? 4'(doubled - 5'd10) : doubled[3:0];
-      end
-    end
-    return weights;
-  endfunction
-
   localparam weight_t WEIGHTS = pow2_weights();
-
-  // BCD of 32 times a high part, and of a low part
-  typedef logic [2**HIGH_W-1:0][11:0] high_table_t;
-  typedef logic [31:0][5:0] low_table_t;
-
-  function automatic high_table_t high_digits();
-    high_table_t table_value;
-    for (int v = 0; v < 2 ** HIGH_W; v++) begin
-      table_value[v] = {4'((32 * v) / 100), 4'((32 * v) / 10 % 10), 4'(32 * v % 10)};
-    end
-    return table_value;
-  endfunction
-
-  function automatic low_table_t low_digits();
-    low_table_t table_value;
-    for (int v = 0; v < 32; v++) begin
-      table_value[v] = {2'(v / 10), 4'(v % 10)};
-    end
-    return table_value;
-  endfunction
-
   localparam high_table_t HIGH_TABLE = high_digits();
   localparam low_table_t LOW_TABLE = low_digits();
 

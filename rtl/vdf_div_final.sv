@@ -14,8 +14,6 @@ module vdf_div_final
     output frame_t       o_remainder
 );
 
-  typedef logic signed [5:0] column_t;
-
   // residual sign and zero, without a carry chain
   assign o_negative = signed_digits_negative(WORK_W'(i_residual));
   assign o_zero = i_residual == '0;

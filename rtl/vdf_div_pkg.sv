@@ -15,6 +15,7 @@ package vdf_div_pkg;
   localparam int COUNT_W = 14;
   localparam int LZ_W = 6;
   localparam int WIDE_EXP_W = EXP_W + 2;
+  localparam int COLUMN_W = 6;
 
   // iterations, quotient digits and record shifts by format
   localparam int DIV_DIGITS_D64 = DIGITS_D64 + 2;
@@ -30,6 +31,9 @@ package vdf_div_pkg;
   typedef logic signed [WIDE_EXP_W-1:0] wide_exp_t;
   typedef logic [FRAME_DIGITS-1:0] pointer_t;
   typedef estimate_t [DIGIT_MAX-1:0] thresholds_t;
+
+  // one column of a signed-digit sum
+  typedef logic signed [COLUMN_W-1:0] column_t;
 
   // the multiples a digit adds to or subtracts from the residual, and its square
   typedef struct packed {
@@ -127,7 +131,7 @@ package vdf_div_pkg;
   endfunction
 
   // a column sum in -25..25 leaves a transfer in -2..2 and a digit in -5..5
-  function automatic logic signed [2:0] column_transfer(logic signed [5:0] sum);
+  function automatic logic signed [2:0] column_transfer(column_t sum);
     if (sum >= 6'sd15) return 3'sd2;
     if (sum >= 6'sd5) return 3'sd1;
     if (sum >= -6'sd4) return 3'sd0;
@@ -136,7 +140,7 @@ package vdf_div_pkg;
   endfunction
 
   // the column digit plus the transfer from the column below, in -7..7
-  function automatic logic [3:0] column_digit(logic signed [5:0] sum, logic signed [2:0] carry);
+  function automatic logic [3:0] column_digit(column_t sum, logic signed [2:0] carry);
     return 4'(sum - 6'sd10 * 6'(column_transfer(sum)) + 6'(carry));
   endfunction
 

@@ -10,9 +10,7 @@ module vdf_div_step
     output logic   [            2:0] o_carry
 );
 
-  localparam int SUM_W = 6;
-
-  typedef logic signed [SUM_W-1:0] column_t;
+  localparam int SUM_W = $bits(column_t);
 
   function automatic column_t pick(logic subtract, logic add, logic [3:0] value);
     column_t magnitude;

@@ -1,4 +1,5 @@
 rtl/vdf_pkg.sv
+rtl/vdf_unpack_pkg.sv
 rtl/vdf_round_pkg.sv
 rtl/vdf_mul_pkg.sv
 rtl/vdf_div_pkg.sv
