@@ -53,12 +53,8 @@ module vdf_regfile
     );
   end
 
-`ifndef SYNTHESIS
-  initial begin
-    if (DATA_W % NUM_SLICES != 0) begin
-      $error("the register width must divide into %0d slices", NUM_SLICES);
-    end
+  if (DATA_W % NUM_SLICES != 0) begin : g_slice_check
+    $error("the register width must divide into %0d slices", NUM_SLICES);
   end
-`endif
 
 endmodule
