@@ -2,7 +2,7 @@ module vdf_issue_formal
   import vdf_pkg::*;
 #(
     parameter int         ENV_WAIT   = 2,
-    // issue to the last request of an elementary operation, the decimal128 worst case in vdf_elem
+    // issue to the last request of an elementary operation, above the decimal128 worst case in vdf_elem
     parameter int         UNIT_WAIT  = PIPE_BASE + 63,
     parameter int         PASS_MAX   = 3,
     parameter int         HEAD_BOUND = UNIT_WAIT + RSV_HORIZON + 2

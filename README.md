@@ -21,12 +21,12 @@ The interface is specified in `doc/interface.rst`, the units and the numerical a
 
 Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the top level.
 
-- Both lanes, the 8-entry issue queue with its scoreboard over the completion buffer and the older loads, operand bypass from the round output and the load-data port, and the reservation table for round slots, the holding line, the add arrival, the multiplier array and the late results of the divider and the elementary unit.
+- Both lanes, the 8-entry issue queue with its scoreboard over the completion buffer and the older loads, operand bypass from the round output and the load-data port, and the reservation table for round slots, the holding line, the add arrival, the multiplier array, the late results of the divider and the elementary unit, and the borrowed passes and announced result of an elementary operation, which are booked ahead so that neither waits.
 - Decode of every bit pattern of the four encodings, including non-canonical declets, out-of-range BID coefficients and NaN payloads.
 - Add, subtract, quiet and signaling compare, minimum, maximum, quantize, rescale, round to integral (both), copy, negate and abs.
-- Multiply and fused multiply-add on a 34-by-17-digit BCD array with a BCD-4221 carry-save tree, one decimal64 operation per cycle, decimal128 in two passes, and exact product-plus-addend alignment before rounding.
+- Multiply and fused multiply-add on a 34-by-17-digit BCD array with three registered BCD-4221 carry-save sub-trees, one decimal64 operation per cycle, decimal128 in two passes, and exact product-plus-addend alignment before rounding.
 - Divide, square root and remainder on a radix-10 recurrence with quotient digits -9 to 9 and a signed-digit residual, each digit applied as a sum of two multiples from {0, 5d, 10d} and {0, d, 2d}, so that no multiple needs an adder.
-- exp, ln, log10 and 10^x on the decimal antilogarithm recurrence and its multiplicative normalization, with W and E in carry-save form, digit selection from table rows loaded a step ahead, tables that stop where the series terms take over, the exp range-reduction estimate inside the unit, the remaining range reduction on borrowed multiplier passes, and a separate path for arguments near 1.
+- exp, ln, log10 and 10^x on the decimal antilogarithm recurrence and its multiplicative normalization, with W and E in carry-save form, a 35-entry first-factor table and a repeated first step, digit selection by rounding against table rows addressed by the step index, tables that stop where the series terms take over, the exp range-reduction estimate inside the unit, the remaining range reduction on borrowed multiplier passes, and a separate path for arguments near 1.
 - Conversions between decimal64 and decimal128, between DPD and BID, to and from signed and unsigned 64-bit integers, and to and from packed decimal with digit and sign validation.
 - Rounding in the five directions with preferred exponents, clamping, overflow, underflow and subnormal results, and canonical DPD and BID encoding of every result.
 - Status read and write with dynamic rounding and trap enables, traps reported at completion and taken at commit, and data exceptions and illegal operations that always trap and write nothing.
@@ -40,22 +40,22 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds the seven testbenches side by side and runs every test in `dv/tests.txt` |
 | `make accuracy` | runs the elementary-function accuracy target through the top-level testbench |
-| `make coverage` | runs every test on the testbenches of `make test`, which are built once with Verilator line and user coverage, and checks line, branch and cover-point coverage of the RTL, counted from the first release of reset |
-| `make formal` | SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue |
+| `make coverage` | takes the runs of `make test` where the testbench and command are unchanged, and runs the others, on testbenches built once with Verilator line and user coverage, and checks line, branch and cover-point coverage of the RTL, counted from the first release of reset |
+| `make formal` | SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue, side by side |
 | `make formal-sim` | runs the proved properties as concurrent assertions in Verilator under random legal stimulus |
 | `make mutants` | applies each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs the test that catches it, or proves it equivalent with eqy |
-| `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through one reset cycle and 18 operations on both lanes, whose reports, stores and final status register are compared with the reference model (`GATE_FLAGS="--only top"` runs `top_smoke` on the netlists in Verilator instead; not in CI) |
+| `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through one reset cycle and a short operation test on both lanes, with same-cycle dispatch on both lanes, a flush, traps, store backpressure and inexact elementary results, whose reports, stores, traps and final status register are compared with the reference model (`GATE_FLAGS="--only top"` runs `top_smoke` on the netlists in Verilator instead; not in CI) |
 | `make model-check` | checks the C reference model against Python's decimal module (not in CI) |
 | `make synth` | synthesizes every unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7, in parallel, then times each unit and the joined netlists of the whole block at the slow (WC) and fast (BC) corners (not in CI) |
 | `make pnr` | lays out each partition of `PNR_PARTITIONS` with the flow through detailed routing and its final report, with the config and SDC of `make synth`, times the routed netlist with its extracted parasitics at both corners, and prints the table of `syn/pnr_summary.py` (not in CI) |
 
-CI runs `.ci/run`, which calls `make lint elab test coverage formal formal-sim mutants accuracy`. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11, gcc and ccache, which serves the unchanged generated files of the mutant builds. slang, eqy and sby have no Debian package, so `.ci/run` stops when one is missing. `vdf_elem_pkg` is a constant table generated by `rtl/gen_vdf_elem_pkg.py` and committed with it.
+CI runs `.ci/run`, which calls `make lint elab test coverage formal formal-sim mutants accuracy` and prints the time of each target. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3.11, gcc and ccache, which serves the unchanged generated files of the mutant builds. slang, eqy and sby have no Debian package, so `.ci/run` stops when one is missing. `vdf_elem_pkg` and the constant table modules `vdf_elem_*_rom` are generated by `rtl/gen_vdf_elem_pkg.py` and committed with it.
 
 ## Verification
 
 The reference model in `dv/model` is C code with its own arbitrary-precision decimal arithmetic, written from the interface manual and called over DPI. `dv/top` holds the top-level testbench, with a core model that dispatches on both lanes, returns load data out of order, applies store backpressure, commits, traps, flushes and resets in mid-traffic, and a scoreboard that checks every report, register write, store and status-register value against the model. For exp, ln, log10 and 10^x it accepts exactly the three results the interface manual allows (the operation's direction, toward negative and toward positive infinity, each with its own flags). Bound assertions check that every accepted tag completes once or is flushed, that registers and flags change only at commit, and that every result written is canonical. `dv/ctrl` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the design-review cases. vdf_unpack, vdf_round, vdf_mul, vdf_div and vdf_elem have unit testbenches in `dv/unit`, whose expected values come from Python's decimal module and Python integers. `dv/unit/elem/elem_model.py` is a bit-accurate model of the elementary datapath, used to check its error bounds and never as a source of expected values.
 
-The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and fails when one takes more than 48 or 100 cycles in vdf_elem.
+The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and `top_elem_worst` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over every alignment. Both fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem, and so do assertions in vdf_elem and vdf_top in every test that runs it.
 
 `make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
 
@@ -82,11 +82,12 @@ The run fails when a result is not faithful, when an exact or special result dif
 | square root, cycles in vdf_div | at most 24, 44 | 21, 39 | `make test` (top_div_latency) |
 | remainder with at most p quotient digits, cycles in vdf_div | at most 24, 44 | 22, 40 | `make test` (top_div_latency) |
 | remainder at the largest exponent difference | 24, 44 (missed, see the known issues) | 789, 12,327 | `make test` (top_div_latency) |
-| exp, cycles in vdf_elem (worst) | at most 48, 100 | 38, 57 | `make test` (top_elem_latency) |
+| exp, cycles in vdf_elem (worst) | at most 48, 100 | 39, 58 | `make test` (top_elem_latency) |
 | elementary functions, dispatch to report (worst) | at most 54, 107 (interface manual) | 49, 68 | `make test` (top_elem_latency) |
-| 10^x, cycles in vdf_elem | at most 48, 100 | 38, 57 | `make test` (top_elem_latency) |
+| 10^x, cycles in vdf_elem | at most 48, 100 | 39, 58 | `make test` (top_elem_latency) |
 | ln and log10, cycles in vdf_elem | at most 48, 100 | 43, 61 | `make test` (top_elem_latency) |
-| exp, 10^x, ln and log10 among FMA, decimal128 multiply and mixed streams, cycles in vdf_elem (worst) | at most 48, 100 | exp 44, 61; 10^x 44, 63; ln and log10 46, 64 | `make test` (top_elem_contention) |
+| exp, 10^x, ln and log10 among FMA, decimal128 multiply and mixed streams, cycles in vdf_elem (worst) | at most 48, 100 | exp and 10^x 39, 58; ln and log10 43, 61 | `make test` (top_elem_contention) |
+| exp, 10^x, ln and log10 with multiplies and adds placed where the booking rules make passes and the result wait longest, every alignment, cycles in vdf_elem (worst) | at most 48, 100 | exp and 10^x 39, 58; exp with \|x\| < 1 28, 46; ln and log10 43, 61 (before the booking change, 55 and 60 in decimal64) | `make test` (top_elem_worst) |
 | conversions, cycles in vdf_cvt | 3 | 3 | `make test` (top_cvt_latency) |
 | conversions, dispatch to report | 9, 10 (interface manual) | 9, 10, and 10 for every to-integer conversion | `make test` (top_cvt_latency) |
 | decimal64 adds with one load per cycle | 1 per cycle | 1.000 | `make test` (top_throughput) |
@@ -101,7 +102,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
-| issue bound in vdf_issue | proved | the head issues within 122 cycles and every accepted operation within 983, when sources are ready within 2 cycles and the divider and elementary unit request within 103 (k-induction, depth 20 and 1) | `make formal` |
+| issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 10,687 issues in vdf_issue, no assertion failed | `make formal-sim` |
 | whole-block netlist from X through one reset cycle, then 18 operations on both lanes | every control output known, every result as the reference model | 4,445 output checks and 87 result checks passed, 0 failed, in 708 cycles; the same run without reset is caught | `make gate` (netlists of commit 79a4118) |
 | mutants (deliberate test bugs), 57 rows over every unit, each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 53 caught by their tests, 3 proved equivalent with eqy (M19, M66, M68), 1 waived (M56); M66 was proved after the `.ci/run` below, in which it survived its test | `make mutants` |
