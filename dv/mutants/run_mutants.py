@@ -41,9 +41,7 @@ def test_commands():
     return commands
 
 
-# The other modules are unchanged, so they stay black boxes in the proof. Each partition is tried with
-# the SAT-based equivalence check of Yosys first, which takes a fraction of a second where a run of sby
-# takes seconds, and sby proves whatever it leaves.
+# the other modules are unchanged, so they stay black boxes in the proof
 EQY = """[gold]
 read_slang {gold} --top {top} {boxes}
 prep -top {top}
@@ -53,10 +51,6 @@ memory_map
 read_slang {gate} --top {top} {boxes}
 prep -top {top}
 memory_map
-
-[strategy sat]
-use sat
-depth 5
 
 [strategy sby]
 use sby
