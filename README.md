@@ -132,11 +132,34 @@ The run fails when a result is not faithful, when an exact or special result dif
 | WC | 89 | 0 | 74 | 0 |
 | BC | 1,086 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit 653bb31. The only later RTL change drops a function of vdf_elem_iter that nothing called. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is the logarithm accumulator (+160 ps). Against the previous synthesis, vdf_div went from 104,889 to 33,746 cells, vdf_unpack from 71,667 to 53,250, vdf_elem from 156,629 to 145,726 (from -1,051 ps to +160 ps), and the block from 629,877 to 529,239. `make synth` took 62 minutes on 8 cores beside the test and layout jobs, most of it the synthesis of vdf_elem.
+These figures come from `make synth` on commit 653bb31, before the booking of elementary passes, the area cuts of vdf_elem and the sub-trees of the multiplier array. The worst setup path of the block is the residual of vdf_div (+89 ps). A `make synth` of the current tree was started and stopped unfinished, after its jobs and the layouts beside them ran out of memory, so the whole block has not been synthesized since. The units that changed were synthesized alone, each with `make synth-<design>` under the shared config and SDC.
+
+| Design | Commit | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) |
+|---|---|---|---|---|---|
+| vdf_issue, with the pass and announcement bookings | 295499f | 11,477 | 1,503 | 445 | 37 |
+| vdf_elem, after the area cuts | 6460022 | 119,221 | 13,185 | 270 | 47 |
+| vdf_mul, with three registered sub-trees | baeb9f7 | 111,173 | 14,473 | 305 | 37 |
+| vdf_retire, with the register file in four slices | bcdb63f | 83,675 | 9,663 | 99 | 50 |
+
+vdf_elem differs from commit 6460022 only in its request logic, which announces the result ahead (one register and a compare). Its cells and area by sub-module and table, before and after, are in the microarchitecture manual. vdf_add, vdf_hold and vdf_cvt gave the same figures as in the table above on commit 295499f.
 
 ## Layout
 
-`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side. The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_mul_sum and vdf_glue (the logic of vdf_top between its units). vdf_unpack_convert (25,023 cells) and vdf_unpack_lane (8,695 cells, three instances) are the sub-modules of vdf_unpack, measured with `make synth-<module>`. Four partitions have been laid out. vdf_add and vdf_round ran on commit 442e668, and their sources are unchanged since then. vdf_hold and vdf_cvt ran on commit c217bde, whose RTL is that of this tree but for an unused function of vdf_elem_iter.
+`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side, and its remaining logic is cut out with Yosys's `submod` as `<unit>_glue` (`make pnr-<unit>_glue`). The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue and vdf_glue (the logic of vdf_top between its units). vdf_elem is not in the list yet (see the known issues). Each partition's cells in `make synth-<partition>` are given below.
+
+| Partition | Instances | Cells | Setup WC alone (ps) | Hold BC alone (ps) |
+|---|---|---|---|---|
+| vdf_unpack_convert | 1 | 25,023 | | |
+| vdf_unpack_lane | 3 | 8,695 | | |
+| vdf_unpack_glue | 1 | 2,353 | 1,013 | 50 |
+| vdf_mul_subtree | 3 | 18,613 | 490 | 122 |
+| vdf_mul_sum | 1 | 25,222 | 1,160 | 37 |
+| vdf_mul_glue | 1 | 26,032 | 193 | 37 |
+| vdf_regfile_slice | 4 | 13,587 | 754 | 64 |
+| vdf_retire_glue | 1 | 25,974 | 81 | 50 |
+| vdf_glue | 1 | 822 | 863 | 267 |
+
+The other partitions are whole units, with the cells of the synthesis table. Six partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, and vdf_hold and vdf_cvt on commit c217bde, and their sources are unchanged since then. vdf_unpack_lane ran on commit 360325d, whose vdf_unpack_lane is that of this tree, and vdf_glue on commit 295499f, whose vdf_top is that of this tree.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -144,30 +167,32 @@ These figures come from `make synth` on commit 653bb31. The only later RTL chang
 | vdf_round | 442e668 | 20,420 | 2,421 | 50% | 89 | 29 | 1,018 | 46 | 0 at both corners | 0 | 0 |
 | vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 |
 | vdf_cvt | c217bde | 3,268 | 451 | 55% | 1,183 | 27 | 1,505 | 48 | 0 at both corners | 0 | 0 |
+| vdf_unpack_lane | 360325d | 8,983 | 1,112 | 51% | 445 | 52 | 776 | 48 | 0 at both corners | 0 | 0 |
+| vdf_glue | 295499f | 3,719 | 272 | 3% | 490 | 328 | 744 | 295 | 0 at both corners | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, and vdf_hold and vdf_cvt about 20 minutes each. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45. vdf_glue has a fixed die of 100 um, because its 1,855 port bits set its size. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only four partitions, three units over 40,000 cells are not yet cut into partitions, and a decimal64 elementary operation can exceed 48 cycles under sustained multiply traffic.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only six of its partitions, vdf_elem is not yet cut into layout partitions, and the whole block has not been synthesized since the last RTL changes.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
-- vdf_elem meets the clock in `make synth` (+160 ps at WC) but has 145,726 cells (16,129 um^2), more than vdf_mul, against the expectation that a digit-recurrence unit comes out well below the multiplier. Its cells by sub-module have not been measured after the rework, so the manual does not yet say where they go. The first-digit table (356 entries of 184 bits) is unchanged and the ten 44-digit row registers of the antilogarithm are new.
-- With multiplies and adds in flight, an elementary operation's borrowed passes wait for booked array cycles and its result for a round slot. The booking rules allow 55 cycles in vdf_elem for decimal64 exp, 59 for 10^x and 64 for ln and log10, above the 48 of the requirements (77, 81 and 85 in decimal128, within 100). `top_elem_contention` measures at most 44, 44 and 46, so no test reaches the bound. The fix books the first borrowed pass at issue and lets vdf_elem announce its ready cycle ahead of its request, which changes the late-result booking of vdf_issue and has not been made.
-- The whole block has 529,239 cells and 63,448 um^2 before placement, of which vdf_elem, vdf_mul and vdf_retire are 67%.
-- vdf_mul (its array has about 95,000 cells in one unregistered stage), vdf_elem and vdf_retire (its register file has about 57,000 cells) are over the 40,000 cells of a layout partition, and none of them is cut into partitions yet. The cuts are known (three registered sub-trees in the multiplier array, the register file split by bits and moved to vdf_top), but the multiplier cut needs its last adder levels to fit the stage of the low half add, or the multiply latency grows.
-- `make pnr` has laid out only vdf_add, vdf_round, vdf_hold and vdf_cvt, each routed with no DRC violation and no negative slack at either corner. vdf_issue, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_mul_sum and vdf_glue have not run, because a layout of 15,000 to 20,000 cells took about three hours on this machine under load. Laying out the logic of a unit around its sub-module partitions also needs the flow's block abstracts, which `make pnr` does not build.
-- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50 and M53 left because their lines are gone.
+- vdf_elem has 119,221 cells and 13,185 um^2 in `make synth-vdf_elem` (commit 6460022), down from 145,768 and 16,115. That is below vdf_mul in area (14,473 um^2) but not in cells (111,173 since the split of its array). The microarchitecture manual gives the cells by sub-module and table. The control of vdf_elem (18,967 cells), vdf_elem_iter with vdf_elem_prod (52,153) and vdf_elem_log (35,051) are the largest shares. Forming log10 from ln would save about 3,600 cells but take log10 over 48 cycles.
+- vdf_elem is not yet laid out. Its sub-modules are each under 40,000 cells (vdf_elem_prod 23,834, vdf_elem_iter without it 28,319, vdf_elem_log 35,051, vdf_elem_final 9,836, vdf_elem_arg 3,214), but vdf_elem_iter's addend input is registered on neither side of its boundary, so the shared port budget does not hold there, and the glue of vdf_elem has no partition list in the Makefile.
+- `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane and vdf_glue, each routed with no DRC violation and no negative slack at either corner. The layouts of vdf_div and vdf_unpack_convert (commit 360325d) were stopped by the out-of-memory killer in detailed routing, after 40 minutes of it, while synthesis, test and other layout jobs ran beside them. After global routing vdf_div showed -9 ps of setup slack at WC (-40 ps total, before detailed routing and its repair) and vdf_unpack_convert none. vdf_issue, vdf_lsq, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice and vdf_retire_glue have not been laid out; their best figures are the synthesis slacks of the tables above, each met at both corners.
+- The whole block was last synthesized and timed at both corners on commit 653bb31 (529,239 cells, +89 ps setup at WC, +37 ps hold at BC). vdf_issue, vdf_elem, vdf_mul and vdf_retire changed since and were synthesized alone, each meeting setup and hold.
+- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
-- Round, holding-line and multiplier bookings of a flushed operation are not released, so those slots stay unused until they pass. No result is affected.
+- Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, so those slots stay unused until they pass. No result is affected. The booked pair of a flushed divide or elementary result is released.
+- A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes, which also go unused when the argument needs fewer passes.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves.
-- Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
-- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because vdf_issue grants a borrow request within four cycles and the last k ln10 product then returns well before the last digit step. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format. No assertion checks the four-cycle grant bound at the top level.
-- The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 103 cycles and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
-- `make gate` ran on the netlists of commit 79a4118, before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs the shorter Icarus test on the whole netlist instead. That test never offers on both lanes in one cycle, and has no flush, trap or store backpressure, and its two elementary cases have exact results.
-- `.ci/run` was measured once on the final tree, in a fresh clone with an empty HOME, on 8 cores with synthesis and layout jobs running beside it (load average 20 to 28). Lint, elab, test (65 passed, 1 known failure), coverage, formal and formal-sim took about 18 minutes, and the mutants 24 minutes. That run stopped at M66, which survived its test, before `make accuracy`. M66 was then proved equivalent with eqy and its row names the proof, and `make accuracy` then passed alone on the same clone in 5 minutes. `.ci/run` has not been measured on 2 cores. A run on 2 cores of an earlier tree, under the same load, reached the mutants after about 45 minutes and was stopped there.
-- `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, which run somewhat slower than plain builds, and the mutant builds rely on ccache for their speed.
+- Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
+- The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
+- The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
+- `make gate` passed on the netlists of commit 79a4118, before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue, with the earlier test of 18 operations. The stronger test (same-cycle dispatch on both lanes, a flush, traps, store backpressure, inexact elementary results) has run only on the netlists of commit 360325d, where it failed one check and neither its flush nor its traps took place, so the test itself is at fault or the netlist is. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes.
+- `.ci/run` was last measured to the end on an earlier tree, on 8 cores under load, at about 42 minutes without `make accuracy`. On 2 cores it has not been measured to the end, and its mutants took 24 to 40 minutes on 8 cores.
+- `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, compiled at -O1, and the mutant builds rely on ccache for their speed.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal. No test in `dv/tests.txt` runs the bit-accurate model of vdf_elem.
 - slang, eqy and sby have no Debian package, so `.ci/run` stops on a machine without them.
