@@ -113,35 +113,26 @@ The run fails when a result is not faithful, when an exact or special result dif
 
 | Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
 |---|---|---|---|---|---|---|
-| vdf_issue | 11,158 | 1,468 | 387 | 37 | 528 | 37 |
+| vdf_issue | 11,477 | 1,503 | 445 | 37 | 612 | 37 |
 | vdf_unpack | 53,250 | 6,908 | 170 | 47 | 859 | 47 |
 | vdf_add | 15,292 | 2,082 | 1,250 | 37 | 1,282 | 37 |
 | vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
-| vdf_mul | 125,733 | 15,911 | 305 | 37 | 565 | 37 |
+| vdf_mul | 111,173 | 14,473 | 305 | 37 | 911 | 37 |
 | vdf_div | 33,746 | 3,791 | 89 | 47 | 89 | 47 |
-| vdf_elem | 145,726 | 16,129 | 160 | 47 | 160 | 47 |
+| vdf_elem | 120,492 | 13,321 | 334 | 47 | 334 | 47 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
 | vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
-| vdf_retire | 83,666 | 9,648 | 116 | 50 | 295 | 50 |
+| vdf_retire | 83,675 | 9,663 | 99 | 50 | 419 | 50 |
 | vdf_lsq | 32,579 | 3,875 | 112 | 52 | 882 | 52 |
 | vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 529,239 | 63,448 | | | 89 | 37 |
+| whole block | 489,773 | 59,252 | | | 89 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 89 | 0 | 74 | 0 |
-| BC | 1,086 | 0 | 37 | 0 |
+| BC | 1,152 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit 653bb31, before the booking of elementary passes, the area cuts of vdf_elem and the sub-trees of the multiplier array. The worst setup path of the block is the residual of vdf_div (+89 ps). A `make synth` of the current tree was started and stopped unfinished, after its jobs and the layouts beside them ran out of memory, so the whole block has not been synthesized since. The units that changed were synthesized alone, each with `make synth-<design>` under the shared config and SDC.
-
-| Design | Commit | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) |
-|---|---|---|---|---|---|
-| vdf_issue, with the pass and announcement bookings | 295499f | 11,477 | 1,503 | 445 | 37 |
-| vdf_elem, after the area cuts | 6460022 | 119,221 | 13,185 | 270 | 47 |
-| vdf_mul, with three registered sub-trees | baeb9f7 | 111,173 | 14,473 | 305 | 37 |
-| vdf_retire, with the register file in four slices | bcdb63f | 83,675 | 9,663 | 99 | 50 |
-
-vdf_elem differs from commit 6460022 only in its request logic, which announces the result ahead (one register and a compare). Its cells and area by sub-module and table, before and after, are in the microarchitecture manual. vdf_add, vdf_hold and vdf_cvt gave the same figures as in the table above on commit 295499f.
+These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is the logarithm accumulator (+334 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 120,492 cells after its area cuts and the booked passes, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 39,466 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
 
 ## Layout
 
@@ -174,14 +165,13 @@ The cells include the tap cells and the buffers of timing repair. vdf_add and vd
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only six of its partitions, vdf_elem is not yet cut into layout partitions, and the whole block has not been synthesized since the last RTL changes.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only six of its partitions and vdf_elem is not yet cut into layout partitions.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
 - vdf_elem has 119,221 cells and 13,185 um^2 in `make synth-vdf_elem` (commit 6460022), down from 145,768 and 16,115. That is below vdf_mul in area (14,473 um^2) but not in cells (111,173 since the split of its array). The microarchitecture manual gives the cells by sub-module and table. The control of vdf_elem (18,967 cells), vdf_elem_iter with vdf_elem_prod (52,153) and vdf_elem_log (35,051) are the largest shares. Forming log10 from ln would save about 3,600 cells but take log10 over 48 cycles.
 - vdf_elem is not yet laid out. Its sub-modules are each under 40,000 cells (vdf_elem_prod 23,834, vdf_elem_iter without it 28,319, vdf_elem_log 35,051, vdf_elem_final 9,836, vdf_elem_arg 3,214), but vdf_elem_iter's addend input is registered on neither side of its boundary, so the shared port budget does not hold there, and the glue of vdf_elem has no partition list in the Makefile.
 - `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane and vdf_glue, each routed with no DRC violation and no negative slack at either corner. The layouts of vdf_div and vdf_unpack_convert (commit 360325d) were stopped by the out-of-memory killer in detailed routing, after 40 minutes of it, while synthesis, test and other layout jobs ran beside them. After global routing vdf_div showed -9 ps of setup slack at WC (-40 ps total, before detailed routing and its repair) and vdf_unpack_convert none. vdf_issue, vdf_lsq, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice and vdf_retire_glue have not been laid out; their best figures are the synthesis slacks of the tables above, each met at both corners.
-- The whole block was last synthesized and timed at both corners on commit 653bb31 (529,239 cells, +89 ps setup at WC, +37 ps hold at BC). vdf_issue, vdf_elem, vdf_mul and vdf_retire changed since and were synthesized alone, each meeting setup and hold.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, so those slots stay unused until they pass. No result is affected. The booked pair of a flushed divide or elementary result is released.
