@@ -20,6 +20,8 @@ SEQ_CELL = re.compile(r"^\s*((?:DFF|SDF|ICG|DHL|DLL)\w*_ASAP7_75t_R)\s", re.M)
 COMB_LIBS = ["AO", "OA", "SIMPLE", "INVBUF"]
 MODEL_SOURCES = ["vdf_num.c", "vdf_codec.c", "vdf_ops.c", "vdf_elem.c"]
 VECTOR_FIELDS = 17
+SEND_PAIR, SEND_STALL, SEND_FLUSH = 1, 2, 4
+STALL_MIN = 5
 
 
 def fail(message):
@@ -111,8 +113,7 @@ def result_of(output, name):
 
 
 # expected results come from the reference model, through a small C driver
-def gate_vectors(args):
-    out = os.path.join(args.build, "reset")
+def gate_vectors(args, out):
     os.makedirs(out, exist_ok=True)
     driver = os.path.join(out, "gate_vectors")
     sources = [os.path.join(ROOT, "dv", "model", name) for name in MODEL_SOURCES]
@@ -130,19 +131,31 @@ def gate_vectors(args):
     path = os.path.join(out, "gate_vectors.txt")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    return path, len(lines)
+    return path, lines
 
 
-def gate_reset(args, netlists, top_netlist, comb, seq):
-    out = os.path.join(args.build, "reset")
-    vectors, count = gate_vectors(args)
+# pairs, held stores, flushes and traps that the vectors call for, as tb_gate_reset sends them
+def stimulus_due(lines):
+    pairs = stalls = flushes = traps = 0
+    for line in lines:
+        fields = line.split()
+        mode, store, trap = int(fields[0], 16), int(fields[13], 16), int(fields[15], 16)
+        flush = (mode & SEND_FLUSH) != 0
+        pairs += 1 if flush or (mode & SEND_PAIR and store) else 0
+        stalls += 1 if flush or mode & SEND_STALL else 0
+        flushes += 1 if flush else 0
+        traps += 1 if trap else 0
+    return pairs, stalls, flushes, traps
+
+
+def gate_reset(args, out, label, design):
+    vectors, lines = gate_vectors(args, out)
+    due = stimulus_due(lines)
     image = os.path.join(out, "tb_gate_reset.vvp")
-    units = [netlists[design] for design in netlists if design != "vdf_top"]
     command = ["iverilog", "-g2012", "-s", "tb_gate_reset", "-o", image,
-               os.path.join(ROOT, "rtl", "vdf_pkg.sv"), os.path.join(GATE, "tb_gate_reset.sv"),
-               top_netlist] + units + comb + [seq]
+               os.path.join(ROOT, "rtl", "vdf_pkg.sv"), os.path.join(GATE, "tb_gate_reset.sv")] + design
     output, code, seconds = run(command, os.path.join(out, "build.log"), args.timeout)
-    print(f"gate_reset: Icarus build {seconds:.0f} s", flush=True)
+    print(f"{label}_reset: Icarus build {seconds:.0f} s", flush=True)
     if code != 0:
         print(output[-3000:])
         return False
@@ -155,26 +168,31 @@ def gate_reset(args, netlists, top_netlist, comb, seq):
         counts = result_of(output, name)
         passed = counts is not None and counts[0] > 0 and counts[1] == 0
         if name == "gate_ops":
-            passed = passed and f"gate_ops: {count} operations" in output
-            # the run must have offered both lanes at once, held stores, flushed and trapped
+            passed = passed and f"gate_ops: {len(lines)} operations" in output
+
+            # every pair, flush and trap of the vectors must have been sent, and every held store held
             stimulus = STIMULUS.search(output)
-            passed = passed and stimulus is not None and all(int(value) > 0 for value in stimulus.groups())
-            if stimulus:
-                print(f"gate_ops: {stimulus.group(0)[len('gate_ops: '):]}", flush=True)
+            sent = tuple(int(value) for value in stimulus.groups()) if stimulus else (0, 0, 0, 0)
+            enough = (sent[0] == due[0] and sent[1] >= STALL_MIN * due[1] and sent[2] == due[2]
+                      and sent[3] == due[3])
+            passed = passed and enough
+            print(f"{label}_stimulus: {'pass' if enough else 'FAIL'}, {sent[0]} of {due[0]} paired dispatches, "
+                  f"{sent[1]} store cycles under backpressure for {due[1]} holds, {sent[2]} of {due[2]} flushes, "
+                  f"{sent[3]} of {due[3]} traps", flush=True)
         named = sorted(set(UNKNOWN.findall(output))) if name == "gate_reset" else []
-        print(f"{name}: {'pass' if passed else 'FAIL'} in {seconds:.0f} s, "
+        print(f"{label}{name[len('gate'):]}: {'pass' if passed else 'FAIL'} in {seconds:.0f} s, "
               f"{counts[0] if counts else 0} passed, {counts[1] if counts else 'no'} failed"
               + (f", unknown {' '.join(named)}" if named else ""), flush=True)
         ok = ok and passed
     if not ok:
-        print("\n".join(output.splitlines()[:20] + ["..."] + output.splitlines()[-6:]))
+        print("\n".join(output.splitlines()[:20] + ["..."] + output.splitlines()[-8:]))
 
     # without reset, the same checks must name unknown outputs and fail
     output, code, seconds = run(["vvp", "-n", image, "+no_reset", "+no_traffic"],
                                 os.path.join(out, "run_no_reset.log"), args.timeout)
     named = sorted(set(UNKNOWN.findall(output)))
     caught = code != 0 and bool(named)
-    print(f"gate_reset_no_reset: {'caught' if caught else 'NOT CAUGHT'} in {seconds:.0f} s, "
+    print(f"{label}_reset_no_reset: {'caught' if caught else 'NOT CAUGHT'} in {seconds:.0f} s, "
           f"unknown {' '.join(named) if named else 'none'}", flush=True)
     return ok and caught
 
@@ -375,7 +393,9 @@ def main():
 
     results = []
     if args.only != "top":
-        results.append(gate_reset(args, netlists, top_netlist, comb, seq))
+        units = [netlists[design] for design in netlists if design != "vdf_top"]
+        design = [top_netlist] + units + comb + [seq]
+        results.append(gate_reset(args, os.path.join(args.build, "reset"), "gate", design))
     else:
         results.append(gate_top(args, netlists, top_netlist, comb))
     print(f"gate: {'pass' if all(results) else 'FAIL'}", flush=True)

@@ -626,6 +626,8 @@ module tb_gate_reset;
       wait_stores();
       if (trap == 0) dst = (dst == 5'd31) ? 5'd4 : dst + 5'd1;
     end
+    if (ops_failed != 0 && !$feof(file))
+      $display("gate_ops: stopped after vector %0d at the first failure, so the later vectors were not sent", vectors);
     $fclose(file);
     repeat (idle_cycles) @(negedge clk);
 
