@@ -197,6 +197,22 @@ def gate_reset(args, out, label, design):
     return ok and caught
 
 
+# Icarus cannot read the unpacked array parameters and the assertions of the RTL, so the block test runs
+# on the design as the Yosys front end of synthesis reads it, with only the processes lowered.
+def rtl_reset(args):
+    out = os.path.join(args.build, "rtl")
+    os.makedirs(out, exist_ok=True)
+    design = os.path.join(out, "vdf_top_rtl.v")
+    script = (f"read_slang -f rtl/vdf_top.f --top vdf_top; hierarchy -check -top vdf_top; proc; bwmuxmap; "
+              f"opt_clean; rename vdf_top vdf_top_gate; write_verilog -noattr {design}")
+    output, code, seconds = run(["yosys", "-q", "-p", script], os.path.join(out, "yosys.log"), args.timeout)
+    print(f"gate_rtl: Yosys front end {seconds:.0f} s", flush=True)
+    if code != 0:
+        print(output[-3000:])
+        return False
+    return gate_reset(args, out, "gate_rtl", [design])
+
+
 UNIT_CONTROL = re.compile(
     r"^o_(\w+_)?(valid|ready|req|grant|room|empty|busy|commit|status|trap_enables|cb_tail)$")
 PORT = re.compile(r"^\s*(input|output)\s*(?:\[(\d+):0\]\s*)?(\w+);", re.M)
@@ -344,7 +360,9 @@ def main():
     parser.add_argument("--build", default=os.path.join(build, "gate"))
     parser.add_argument("--synth", action="append", default=[],
                         help="synthesis folder holding <design>/results, searched in order")
-    parser.add_argument("--only", choices=["top"], help="top_smoke and --tests in Verilator instead of Icarus")
+    parser.add_argument("--only", choices=["top", "rtl"],
+                        help="top: top_smoke and --tests in Verilator instead of Icarus, "
+                             "rtl: the Icarus block test on the RTL, without a netlist")
     parser.add_argument("--tests", nargs="+", default=["top_smoke"])
     parser.add_argument("--units", nargs="+", default=[], help="check these unit netlists alone instead of the block")
     parser.add_argument("--rtl", nargs="+", default=[], help="units taken from the RTL, for the top test only")
@@ -352,12 +370,19 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=14400)
     args = parser.parse_args()
 
+    args.build = os.path.abspath(args.build)
+    if args.only == "rtl":
+        if args.rtl or args.units:
+            fail("--only rtl runs the whole RTL, so it takes no --rtl or --units")
+        ok = rtl_reset(args)
+        print(f"gate: {'pass' if ok else 'FAIL'} on the RTL, so this is not a gate-level result", flush=True)
+        return 0 if ok else 1
+
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         fail("FLOW_HOME is not set")
     if not args.synth:
         args.synth = [os.path.join(build, "synth")]
-    args.build = os.path.abspath(args.build)
 
     units = synth_units()
     comb, seq = cell_library(flow_home)
