@@ -144,8 +144,15 @@ module vdf_elem
   assign arrival_lz = lead_zeros(i_upk.a.coef);
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!i_rst_n) begin
+      ctl_r <= '0;
+    end else if (accept) begin
       ctl_r <= i_upk.ctl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
       sign_r <= i_upk.a.sign;
       cls_r <= i_upk.a.cls;
       raw_coef_r <= i_upk.a.coef;
