@@ -44,7 +44,7 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 | `make formal` | SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue, side by side |
 | `make formal-sim` | runs the proved properties as concurrent assertions in Verilator under random legal stimulus |
 | `make mutants` | applies each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs the test that catches it, or proves it equivalent with eqy |
-| `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through one reset cycle and a short operation test on both lanes, with same-cycle dispatch on both lanes, a flush, traps, store backpressure and inexact elementary results, whose reports, stores, traps and final status register are compared with the reference model (`GATE_FLAGS="--only top"` runs `top_smoke` on the netlists in Verilator instead; not in CI) |
+| `make gate` | on the netlists of `make synth`, runs the whole block from X in Icarus through one reset cycle and a short operation test on both lanes, with same-cycle dispatch on both lanes, a flush, traps, store backpressure and inexact elementary results, whose reports, stores, traps and final status register are compared with the reference model and checks that every paired dispatch, flush, trap and held store of its vectors took place (`GATE_FLAGS="--only rtl"` runs the same test on the RTL as the Yosys front end reads it, and `GATE_FLAGS="--only top"` runs `top_smoke` on the netlists in Verilator; not in CI) |
 | `make model-check` | checks the C reference model against Python's decimal module (not in CI) |
 | `make synth` | synthesizes every unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7, in parallel, then times each unit and the joined netlists of the whole block at the slow (WC) and fast (BC) corners (not in CI) |
 | `make pnr` | lays out each partition of `PNR_PARTITIONS` with the flow through detailed routing and its final report, with the config and SDC of `make synth`, times the routed netlist with its extracted parasitics at both corners, and prints the table of `syn/pnr_summary.py` (not in CI) |
@@ -104,7 +104,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
 | issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 10,687 issues in vdf_issue, no assertion failed | `make formal-sim` |
-| whole-block netlist from X through one reset cycle, then 18 operations on both lanes | every control output known, every result as the reference model | 4,445 output checks and 87 result checks passed, 0 failed, in 708 cycles; the same run without reset is caught | `make gate` (netlists of commit 79a4118) |
+| whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 462 s | `make gate` (netlists of commit b4e2271) |
 | mutants (deliberate test bugs), 57 rows over every unit, each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 53 caught by their tests, 3 proved equivalent with eqy (M19, M66, M68), 1 waived (M56); M66 was proved after the `.ci/run` below, in which it survived its test | `make mutants` |
 
 ### Synthesis
@@ -119,20 +119,20 @@ The run fails when a result is not faithful, when an exact or special result dif
 | vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
 | vdf_mul | 111,173 | 14,473 | 305 | 37 | 911 | 37 |
 | vdf_div | 33,746 | 3,791 | 89 | 47 | 89 | 47 |
-| vdf_elem | 120,492 | 13,321 | 334 | 47 | 334 | 47 |
+| vdf_elem | 122,156 | 13,472 | 283 | 47 | 283 | 47 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
 | vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
 | vdf_retire | 83,675 | 9,663 | 99 | 50 | 419 | 50 |
 | vdf_lsq | 32,579 | 3,875 | 112 | 52 | 882 | 52 |
 | vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 489,773 | 59,252 | | | 89 | 37 |
+| whole block | 491,437 | 59,402 | | | 89 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 89 | 0 | 74 | 0 |
 | BC | 1,152 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is the logarithm accumulator (+334 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 120,492 cells after its area cuts and the booked passes, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 39,466 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
+These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs, with vdf_elem synthesized again on commit b4e2271 (`make synth-vdf_elem`), which resets its operation word, and the joined netlists timed again. The other units are the same on both commits. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is the logarithm accumulator (+283 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 122,156 cells after its area cuts and the booked passes, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 37,802 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
 
 ## Layout
 
@@ -180,7 +180,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
-- `make gate` passed on the netlists of commit 79a4118, before the rework of vdf_elem, vdf_div, vdf_unpack and vdf_issue, with the earlier test of 18 operations. The stronger test (same-cycle dispatch on both lanes, a flush, traps, store backpressure, inexact elementary results) has run only on the netlists of commit 360325d, where it failed one check and neither its flush nor its traps took place, so the test itself is at fault or the netlist is. `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes.
+- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` was last measured to the end on an earlier tree, on 8 cores under load, at about 42 minutes without `make accuracy`. On 2 cores it has not been measured to the end, and its mutants took 24 to 40 minutes on 8 cores.
 - `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, compiled at -O1, and the mutant builds rely on ccache for their speed.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
