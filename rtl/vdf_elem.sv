@@ -36,10 +36,7 @@ module vdf_elem
   localparam int INDEX_W = 7;
   localparam int B_DIGITS = ELEM_R_A_FRAC + 5;
   localparam int B_BITS = 4 * B_DIGITS;
-  localparam int PASS_SLOTS = 3;
   localparam int SLOT_W = 2;
-  localparam int SHIFT_W = 8;
-  localparam int SHIFT_BIAS = 48;
   localparam int IN_FLIGHT = MUL_LAT_D64 + 1;
   localparam int K_DIGITS = 5;
   localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
@@ -90,22 +87,6 @@ module vdf_elem
     endcase
   endfunction
 
-  // Operand alignment into the remainder frame. A negated operand takes the nine's complement
-  // without the unit, so it lands one unit of the last W digit low.
-  function automatic elem_r_w_t place(prod_t source, logic signed [SHIFT_W-1:0] shift,
-                                      logic negate);
-    elem_r_w_t placed;
-    placed = elem_r_w_t'({source, {(4 * SHIFT_BIAS) {1'b0}}} >> (4 * (int'(shift) + SHIFT_BIAS)));
-    if (negate) begin
-      for (int i = 0; i < WD; i++) placed[4*i+:4] = 4'd9 - placed[4*i+:4];
-    end
-    return placed;
-  endfunction
-
-  function automatic logic [B_BITS-1:0] place_acc(prod_t source, logic signed [SHIFT_W-1:0] shift);
-    return B_BITS'({source, {(4 * SHIFT_BIAS) {1'b0}}} >> (4 * (int'(shift) + SHIFT_BIAS)));
-  endfunction
-
   // operation state
   elem_state_e state_r;
   elem_state_e state_nxt;
@@ -115,7 +96,6 @@ module vdf_elem
   /* verilator lint_on UNUSEDSIGNAL */
   logic sign_r;
   cls_e cls_r;
-  coef_t raw_coef_r;
   coef_t norm_r;
   exp_t adj_r;
   logic is_zero_r;
@@ -136,21 +116,24 @@ module vdf_elem
   assign func_log = ctl_r.op == OP_LN;
   assign func_log10 = ctl_r.op == OP_LOG10;
 
-  // arrival: leading zeros and normalization
+  // arrival: leading zeros and normalization, which leaves a NaN payload in place
   logic accept;
   logic [LZ_W-1:0] arrival_lz;
+  logic [LZ_W-1:0] arrival_shift;
+  exp_t arrival_adj;
 
   assign accept = i_valid && !flushed(i_upk.ctl.tag);
   assign arrival_lz = lead_zeros(i_upk.a.coef);
+  assign arrival_shift = i_upk.a.cls == CLS_QNAN || i_upk.a.cls == CLS_SNAN ? '0 : arrival_lz;
+  assign arrival_adj = i_upk.a.exp + exp_t'(DIGITS - 1) - exp_t'(arrival_lz);
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
       ctl_r <= i_upk.ctl;
       sign_r <= i_upk.a.sign;
       cls_r <= i_upk.a.cls;
-      raw_coef_r <= i_upk.a.coef;
-      norm_r <= i_upk.a.coef << (4 * int'(arrival_lz));
-      adj_r <= i_upk.a.exp + exp_t'(DIGITS - 1) - exp_t'(arrival_lz);
+      norm_r <= i_upk.a.coef << (4 * int'(arrival_shift));
+      adj_r <= arrival_adj;
       is_zero_r <= i_upk.a.cls == CLS_ZERO ||
           (i_upk.a.cls == CLS_FINITE && arrival_lz == LZ_W'(DIGITS));
     end
@@ -181,7 +164,6 @@ module vdf_elem
       .i_sign           (sign_r),
       .i_cls            (cls_r),
       .i_zero           (is_zero_r),
-      .i_coef           (raw_coef_r),
       .i_norm           (norm_r),
       .i_adj            (adj_r),
       .o_special_hit    (special_hit),
@@ -201,10 +183,6 @@ module vdf_elem
   assign log_start = int'(log_sigma) + 2;
 
   // borrowed passes
-  elem_pass_const_e pass_a_r[PASS_SLOTS];
-  mul_b_t pass_b_r[PASS_SLOTS];
-  logic signed [SHIFT_W-1:0] pass_shift_r[PASS_SLOTS];
-  logic pass_neg_r[PASS_SLOTS];
   logic [SLOT_W-1:0] pass_count_r;
   logic [SLOT_W-1:0] issue_ptr_r;
   logic [SLOT_W-1:0] return_ptr_r;
@@ -213,17 +191,14 @@ module vdf_elem
   logic pass_valid_r;
   pass_t pass_r;
   logic grant_taken;
+  logic product_due;
   logic product_taken;
-
-  elem_pass_const_e pass_a_nxt[PASS_SLOTS];
-  mul_b_t pass_b_nxt[PASS_SLOTS];
-  logic signed [SHIFT_W-1:0] pass_shift_nxt[PASS_SLOTS];
-  logic pass_neg_nxt[PASS_SLOTS];
   logic [SLOT_W-1:0] pass_count_nxt;
   logic pass_load;
 
   assign grant_taken   = borrow_req_r && i_borrow_grant && !flush_hit;
-  assign product_taken = i_pass_valid && in_flight_r[IN_FLIGHT-1] && !flush_hit;
+  assign product_due   = i_pass_valid && in_flight_r[IN_FLIGHT-1];
+  assign product_taken = product_due && !flush_hit;
 
   // Exponent estimate k = floor(|x| / ln 10), plus one for x > 0, from the six leading digits of
   // x and six digits of 1/ln 10. The decode cycle sums the columns of the partial products and
@@ -308,16 +283,14 @@ module vdf_elem
   end
 
   // remainder loads and pass lists
-  logic add_valid;
-  elem_r_w_t addend;
   exp_t scale_r;
   exp_t scale_nxt;
   logic [INDEX_W-1:0] index_r;
+  logic iter_place;
+  logic iter_ten_ln10;
   logic iter_first;
   logic iter_step;
   logic iter_clear;
-  elem_r_e_t e_value;
-  rnd_t special_r;
   int last_index;
   logic [INDEX_W-1:0] index_nxt;
   logic [INDEX_W-1:0] sigma_r;
@@ -333,15 +306,28 @@ module vdf_elem
   logic log_resolve;
   logic log_settle;
   logic acc_add;
-  logic acc_product_capture;
+  logic acc_x;
+  logic acc_capture;
   logic acc_product_valid_r;
-  logic [B_BITS-1:0] acc_product_r;
-  logic acc_product_negate_r;
   logic products_due;
   logic signed [4:0] log_digit;
-  logic [19:0] west;
   logic [B_BITS-1:0] log_magnitude;
   logic log_negative;
+
+  // Placement of the next W operand, set up a cycle ahead: x at the accept, the first pass
+  // or m - 1 at the pass load, and each further pass when the product before it is taken.
+  elem_shift_t w_shift_r;
+  logic w_negate_r;
+  logic w_norm_r;
+  elem_shift_t w_shift_nxt;
+  logic w_negate_nxt;
+  logic w_norm_nxt;
+  logic w_place_load;
+
+  // placement into B: x near one, set at the accept, and the high or low pass of k ln10
+  logic [4:0] x_shift_r;
+  logic product_low_r;
+  logic b_negate_r;
 
   assign products_due = return_ptr_r != pass_count_r;
 
@@ -349,20 +335,18 @@ module vdf_elem
 
   always_comb begin
     state_nxt = state_r;
-    add_valid = 1'b0;
-    addend = '0;
+    iter_place = 1'b0;
+    iter_ten_ln10 = 1'b0;
     scale_nxt = scale_r;
     iter_first = 1'b0;
     iter_step = 1'b0;
     iter_clear = accept && state_r == ST_IDLE;
     pass_load = 1'b0;
     pass_count_nxt = '0;
-    for (int s = 0; s < PASS_SLOTS; s++) begin
-      pass_a_nxt[s] = CONST_LN10_HI;
-      pass_b_nxt[s] = '0;
-      pass_shift_nxt[s] = '0;
-      pass_neg_nxt[s] = 1'b0;
-    end
+    w_place_load = 1'b0;
+    w_shift_nxt = w_shift_r;
+    w_negate_nxt = w_negate_r;
+    w_norm_nxt = 1'b0;
     log_init = 1'b0;
     log_unit = 1'b0;
     log_select = 1'b0;
@@ -370,6 +354,7 @@ module vdf_elem
     log_resolve = 1'b0;
     log_settle = 1'b0;
     acc_add = 1'b0;
+    acc_x = 1'b0;
     index_nxt = index_r;
 
     case (state_r)
@@ -379,37 +364,25 @@ module vdf_elem
         if (special_hit) begin
           state_nxt = ST_REQ;
         end else if (exp_near) begin
-          log_unit  = 1'b1;
-          acc_add   = 1'b1;
+          log_unit = 1'b1;
+          acc_x = 1'b1;
           state_nxt = ST_LRESOLVE;
         end else if (func_log || func_log10) begin
           index_nxt = INDEX_W'(log_start);
           pass_load = 1'b1;
-          pass_a_nxt[0] = OPERAND_NORM;
-          pass_b_nxt[0] = log_c1;
-          pass_shift_nxt[0] = log_m_above_one ? SHIFT_W'(3) : SHIFT_W'(4);
-          for (int s = 1; s < PASS_SLOTS; s++) begin
-            pass_b_nxt[s]   = mul_b_t'(log_k_digits);
-            pass_neg_nxt[s] = log_k[EXP_W-1];
-          end
-          pass_shift_nxt[1] = -SHIFT_W'(ELEM_R_A_FRAC - 33);
-          pass_a_nxt[2] = CONST_LN10_LO;
-          pass_shift_nxt[2] = SHIFT_W'(67 - ELEM_R_A_FRAC);
-          if (log_c1_one) begin
-            pass_a_nxt[0] = pass_a_nxt[1];
-            pass_b_nxt[0] = pass_b_nxt[1];
-            pass_shift_nxt[0] = pass_shift_nxt[1];
-            pass_neg_nxt[0] = pass_neg_nxt[1];
-            pass_a_nxt[1] = pass_a_nxt[2];
-            pass_shift_nxt[1] = pass_shift_nxt[2];
-          end
           pass_count_nxt = SLOT_W'(!log_c1_one) +
               (func_log && log_k != '0 ? (d128 ? SLOT_W'(2) : SLOT_W'(1)) : SLOT_W'(0));
+          w_place_load = 1'b1;
+          w_negate_nxt = 1'b0;
+          w_norm_nxt = log_c1_one;
+          if (log_c1_one) begin
+            w_shift_nxt = -elem_shift_t'(log_start + (log_m_above_one ? 11 : 10));
+          end else begin
+            w_shift_nxt = log_m_above_one ? elem_shift_t'(3) : elem_shift_t'(4);
+          end
           state_nxt = ST_LWAIT;
         end else if (func_exp) begin
-          add_valid = 1'b1;
-          addend =
-              place(prod_t'(norm_r), -SHIFT_W'(adj_r + exp_t'(ELEM_R_FRAC - DIGITS + 2)), sign_r);
+          iter_place = 1'b1;
           if (!adj_r[EXP_W-1]) begin
             state_nxt = ST_ESTIMATE_K;
           end else begin
@@ -417,21 +390,13 @@ module vdf_elem
             state_nxt = ST_FIRST;
           end
         end else begin
-          if (!sign_r) begin
-            add_valid = 1'b1;
-            addend = ELEM_R_W_NEG_TEN_LN10;
-          end
+          iter_ten_ln10 = !sign_r;
           scale_nxt = sign_r ? -int_value : int_value + 1'b1;
           pass_load = 1'b1;
           pass_count_nxt = d128 ? SLOT_W'(3) : SLOT_W'(2);
-          pass_b_nxt[0] = mul_b_t'(frac_digits >> (4 * (DIGITS - MUL_B_DIGITS)));
-          pass_shift_nxt[0] = SHIFT_W'(ELEM_R_FRAC - 40) - SHIFT_W'(adj_r);
-          pass_b_nxt[1] = mul_b_t'(frac_digits);
-          pass_shift_nxt[1] = SHIFT_W'(ELEM_R_FRAC - 23) - SHIFT_W'(adj_r);
-          pass_a_nxt[2] = CONST_LN10_LO;
-          pass_b_nxt[2] = pass_b_nxt[0];
-          pass_shift_nxt[2] = SHIFT_W'(ELEM_R_FRAC - 6) - SHIFT_W'(adj_r);
-          for (int s = 0; s < PASS_SLOTS; s++) pass_neg_nxt[s] = sign_r;
+          w_place_load = 1'b1;
+          w_shift_nxt = elem_shift_t'(ELEM_R_FRAC - 40) - elem_shift_t'(adj_r);
+          w_negate_nxt = sign_r;
           state_nxt = ST_WAIT_M;
         end
       end
@@ -440,22 +405,23 @@ module vdf_elem
         scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
         pass_load = 1'b1;
         pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
-        pass_b_nxt[0] = mul_b_t'(k_digits);
-        pass_shift_nxt[0] = SHIFT_W'(32 - ELEM_R_FRAC);
-        pass_neg_nxt[0] = !sign_r;
-        pass_a_nxt[1] = CONST_LN10_LO;
-        pass_b_nxt[1] = mul_b_t'(k_digits);
-        pass_shift_nxt[1] = SHIFT_W'(66 - ELEM_R_FRAC);
-        pass_neg_nxt[1] = !sign_r;
+        w_place_load = 1'b1;
+        w_shift_nxt = elem_shift_t'(32 - ELEM_R_FRAC);
+        w_negate_nxt = !sign_r;
         state_nxt = ST_WAIT_M;
       end
 
+      // Products are placed as they arrive, without the flush, which sends the sequencer to idle.
       ST_WAIT_M: begin
-        if (product_taken) begin
-          add_valid = 1'b1;
-          addend = place(i_pass_prod, pass_shift_r[return_ptr_r], pass_neg_r[return_ptr_r]);
-          if (return_ptr_r + 1'b1 == pass_count_r) state_nxt = ST_FIRST;
+        iter_place   = product_due;
+        w_place_load = product_taken;
+        if (func_exp) begin
+          w_shift_nxt = elem_shift_t'(66 - ELEM_R_FRAC);
+        end else begin
+          w_shift_nxt = (return_ptr_r == '0 ? elem_shift_t'(ELEM_R_FRAC - 23) :
+                         elem_shift_t'(ELEM_R_FRAC - 6)) - elem_shift_t'(adj_r);
         end
+        if (product_taken && return_ptr_r + 1'b1 == pass_count_r) state_nxt = ST_FIRST;
       end
 
       // The first cycle adds the start terms, which come from registers of the decode cycle.
@@ -463,14 +429,11 @@ module vdf_elem
       ST_LWAIT: begin
         log_init = log_start_r;
         if (log_start_r && c1_one_r) begin
-          add_valid = 1'b1;
-          addend = place(prod_t'(norm_r),
-                         -SHIFT_W'(int'(sigma_r) + 2 + (log_m_above_one ? 11 : 10)), 1'b0);
-          state_nxt = ST_LSELECT;
-        end else if (product_taken) begin
-          add_valid = 1'b1;
-          addend = place(i_pass_prod, pass_shift_r[return_ptr_r], 1'b0);
-          state_nxt = ST_LSELECT;
+          iter_place = 1'b1;
+          state_nxt  = ST_LSELECT;
+        end else begin
+          iter_place = product_due;
+          if (product_taken) state_nxt = ST_LSELECT;
         end
       end
 
@@ -528,81 +491,144 @@ module vdf_elem
     if (flush_hit) state_nxt = ST_IDLE;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      w_shift_r  <= -elem_shift_t'(arrival_adj + exp_t'(ELEM_R_FRAC - DIGITS + 2));
+      w_negate_r <= i_upk.a.sign;
+      w_norm_r   <= 1'b1;
+      x_shift_r  <= 5'(-(arrival_adj + exp_t'(ELEM_R_A_FRAC - DIGITS + 1)));
+      b_negate_r <= i_upk.a.sign;
+    end else begin
+      if (w_place_load) begin
+        w_shift_r  <= w_shift_nxt;
+        w_negate_r <= w_negate_nxt;
+        w_norm_r   <= w_norm_nxt;
+      end
+      if (state_r == ST_DECODE) begin
+        product_low_r <= 1'b0;
+        b_negate_r <= log_k[EXP_W-1];
+      end else if (acc_capture) begin
+        product_low_r <= 1'b1;
+      end
+    end
+  end
+
+  // remainder W, digit selection and rows
+  elem_r_w_t w_sum;
+  logic [WD-1:0] w_carry;
+  logic signed [4:0] iter_digit;
+  logic [19:0] first_e;
+
   vdf_elem_iter #(
       .ITER_INDEX_W(INDEX_W)
   ) u_iter (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (iter_clear),
-      .i_d128     (d128),
-      .i_add_valid(add_valid),
-      .i_addend   (addend),
-      .i_first    (iter_first),
-      .i_step     (iter_step),
-      .i_settle   (state_r == ST_LAST),
-      .i_correct  (state_r == ST_CORRECT),
-      .i_log_step (log_apply),
-      .i_log_digit(log_digit),
-      .i_index    (index_r),
-      .o_west     (west),
-      .o_e        (e_value)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (iter_clear),
+      .i_pass_prod   (i_pass_prod),
+      .i_norm        (norm_r),
+      .i_place       (iter_place),
+      .i_place_norm  (w_norm_r),
+      .i_place_shift (w_shift_r),
+      .i_place_negate(w_negate_r),
+      .i_add_ten_ln10(iter_ten_ln10),
+      .i_first       (iter_first),
+      .i_step        (iter_step),
+      .i_index       (index_r),
+      .i_log_step    (log_apply),
+      .i_log_digit   (log_digit),
+      .o_w_sum       (w_sum),
+      .o_w_carry     (w_carry),
+      .o_digit       (iter_digit),
+      .o_first_e     (first_e)
+  );
+
+  // product E and the final correction
+  elem_r_e_t e_value;
+
+  vdf_elem_prod #(
+      .INDEX_W(INDEX_W)
+  ) u_prod (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_d128   (d128),
+      .i_first  (iter_first),
+      .i_first_e(first_e),
+      .i_step   (iter_step),
+      .i_index  (index_r),
+      .i_digit  (iter_digit),
+      .i_settle (state_r == ST_LAST),
+      .i_correct(state_r == ST_CORRECT),
+      .i_w_sum  (w_sum),
+      .i_w_carry(w_carry),
+      .o_e      (e_value)
   );
 
   // logarithm digit selection and accumulator
-  logic [B_BITS-1:0] acc_addend;
-  logic acc_negate;
-
-  // The product for B is placed and registered before it is added, without the flush, to keep
-  // the late product and flush inputs out of the accumulator. B is cleared at the next accept.
-  assign acc_product_capture = i_pass_valid && in_flight_r[IN_FLIGHT-1] &&
+  assign acc_capture = product_due &&
       (state_r == ST_LSELECT || state_r == ST_LAPPLY || state_r == ST_LDRAIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) acc_product_valid_r <= 1'b0;
-    else acc_product_valid_r <= acc_product_capture;
+    else acc_product_valid_r <= acc_capture;
   end
-
-  always_ff @(posedge i_clk) begin
-    if (acc_product_capture) begin
-      acc_product_r <= place_acc(i_pass_prod, pass_shift_r[return_ptr_r]);
-      acc_product_negate_r <= pass_neg_r[return_ptr_r];
-    end
-  end
-
-  // the decode cycle places x itself, for exp near one
-  assign acc_addend = state_r == ST_DECODE ? place_acc(
-      prod_t'(norm_r), -SHIFT_W'(adj_r + exp_t'(ELEM_R_A_FRAC - DIGITS + 1))
-  ) : acc_product_r;
-  assign acc_negate = state_r == ST_DECODE ? sign_r : acc_product_negate_r;
 
   vdf_elem_log #(
       .INDEX_W(INDEX_W)
   ) u_log (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_clear        (iter_clear),
-      .i_d128         (d128),
-      .i_log10        (func_log10),
-      .i_index        (index_r),
-      .i_sigma        (sigma_r),
-      .i_west         (west),
-      .i_select       (log_select),
-      .i_apply        (log_apply),
-      .o_digit        (log_digit),
-      .i_add_valid    (acc_add),
-      .i_addend       (acc_addend),
-      .i_addend_negate(acc_negate),
-      .i_init         (log_init),
-      .i_unit         (log_unit),
-      .i_first_index  (log_index),
-      .i_k_valid      (func_log10),
-      .i_k_digits     (log_k_digits_r),
-      .i_k_negative   (log_k_negative_r),
-      .i_resolve      (log_resolve),
-      .i_settle       (log_settle),
-      .o_magnitude    (log_magnitude),
-      .o_negative     (log_negative)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (iter_clear),
+      .i_d128        (d128),
+      .i_log10       (func_log10),
+      .i_start       (state_r == ST_DECODE),
+      .i_start_index (INDEX_W'(log_start)),
+      .i_w_lead      (w_sum[4*WD-1-:4*ELEM_EST_DIGITS]),
+      .i_w_lead_carry(w_carry[WD-1-:ELEM_EST_DIGITS]),
+      .i_select      (log_select),
+      .i_apply       (log_apply),
+      .o_digit       (log_digit),
+      .i_pass_prod   (i_pass_prod),
+      .i_norm        (norm_r),
+      .i_x_shift     (x_shift_r),
+      .i_product_low (product_low_r),
+      .i_place_negate(b_negate_r),
+      .i_capture     (acc_capture),
+      .i_add_valid   (acc_add),
+      .i_add_x       (acc_x),
+      .i_init        (log_init),
+      .i_unit        (log_unit),
+      .i_first_index (log_index),
+      .i_k_digits    (log_k_digits_r),
+      .i_k_negative  (log_k_negative_r),
+      .i_resolve     (log_resolve),
+      .i_settle      (log_settle),
+      .o_magnitude   (log_magnitude),
+      .o_negative    (log_negative)
   );
+
+  // The operands of a pass follow from the function and its place in the list. The logarithm
+  // list starts at the first factor, or at k ln10 when c1 is one.
+  logic [SLOT_W-1:0] pass_slot;
+  elem_pass_const_e pass_a;
+  mul_b_t pass_b;
+
+  assign pass_slot = issue_ptr_r + SLOT_W'(!func_exp && !func_exp10 && c1_one_r);
+
+  always_comb begin
+    pass_a = pass_slot == SLOT_W'(2) ? CONST_LN10_LO : CONST_LN10_HI;
+    pass_b = mul_b_t'(log_k_digits_r);
+    if (func_exp) begin
+      pass_a = pass_slot == '0 ? CONST_LN10_HI : CONST_LN10_LO;
+      pass_b = mul_b_t'(k_digits);
+    end else if (func_exp10) begin
+      pass_b = pass_slot == SLOT_W'(1) ? mul_b_t'(frac_digits) :
+          mul_b_t'(frac_digits >> (4 * (DIGITS - MUL_B_DIGITS)));
+    end else if (pass_slot == '0) begin
+      pass_a = OPERAND_NORM;
+      pass_b = log_c1;
+    end
+  end
 
   // control state
   always_ff @(posedge i_clk) begin
@@ -644,21 +670,12 @@ module vdf_elem
 
   always_ff @(posedge i_clk) begin
     scale_r <= scale_nxt;
-    if (pass_load) begin
-      for (int s = 0; s < PASS_SLOTS; s++) begin
-        pass_a_r[s] <= pass_a_nxt[s];
-        pass_b_r[s] <= pass_b_nxt[s];
-        pass_shift_r[s] <= pass_shift_nxt[s];
-        pass_neg_r[s] <= pass_neg_nxt[s];
-      end
-    end
     if (grant_taken) begin
       pass_r.tag <= ctl_r.tag;
-      pass_r.a   <= pass_operand(pass_a_r[issue_ptr_r], norm_r);
-      pass_r.b   <= pass_b_r[issue_ptr_r];
+      pass_r.a   <= pass_operand(pass_a, norm_r);
+      pass_r.b   <= pass_b;
     end
     if (state_r == ST_DECODE) begin
-      special_r <= special;
       sigma_r <= INDEX_W'(log_sigma);
       c1_one_r <= log_c1_one;
       log_k_digits_r <= log_k_digits;
@@ -667,7 +684,9 @@ module vdf_elem
     end
   end
 
-  // final step and result record
+  // final step and result record, with the special records of the decode cycle, whose inputs hold
+  // until the next operation arrives
+  rnd_t computed;
   rnd_t record;
 
   vdf_elem_final #(
@@ -677,18 +696,28 @@ module vdf_elem
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_decode   (state_r == ST_DECODE),
-      .i_computed (!special_hit),
       .i_from_acc (func_log || func_log10 || exp_near),
       .i_snap     (state_r == ST_SNAP),
       .i_ctl      (ctl_r),
-      .i_special  (special_r),
       .i_e        (e_value),
       .i_scale    (scale_r),
       .i_magnitude(log_magnitude),
       .i_negative (log_negative),
       .i_sigma    (sigma_r),
-      .o_record   (record)
+      .o_record   (computed)
   );
+
+  always_comb begin
+    record = special_hit ? special : computed;
+    record.tag = ctl_r.tag;
+    record.cb_idx = ctl_r.cb_idx;
+    record.dst_en = ctl_r.dst_en;
+    record.dst = ctl_r.dst;
+    record.d128 = ctl_r.d128;
+    record.bid = ctl_r.bid;
+    record.rmode = ctl_r.rmode;
+    record.kind = KIND_DEC;
+  end
 
   // The announcement leaves ELEM_LEAD cycles before the request, from the digit step that lies
   // ANNOUNCE_STEPS before the last. A logarithm whose products are still due may drain after its
@@ -777,6 +806,10 @@ module vdf_elem
       o_borrow_req && !borrow_refused_r |->
       since_valid_r >= ELEM_PASS_FIRST && since_valid_r < ELEM_PASS_FIRST + ELEM_PASS_SLOTS &&
       booked_passes[since_valid_r-ELEM_PASS_FIRST]);
+
+  // the shift of x near one fits its field
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_x |-> int'(x_shift_r) == -(int'(adj_r) + ELEM_R_A_FRAC - DIGITS + 1));
 
   // one operation at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy);

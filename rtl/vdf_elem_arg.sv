@@ -11,7 +11,6 @@ module vdf_elem_arg
     input logic  i_sign,
     input cls_e  i_cls,
     input logic  i_zero,
-    input coef_t i_coef,
     input coef_t i_norm,
     input exp_t  i_adj,
 
@@ -120,7 +119,7 @@ module vdf_elem_arg
     if (is_nan) begin
       special.cls = CLS_QNAN;
       special.sign = i_sign;
-      special.coef = rcoef_t'(i_coef);
+      special.coef = rcoef_t'(i_norm);
       special.flags[FLAG_INVALID] = is_snan;
     end else if (i_func_exp || i_func_exp10) begin
       if (i_zero) begin

@@ -3,26 +3,29 @@ module vdf_elem_iter
   import vdf_elem_pkg::*;
   import vdf_elem_types_pkg::*;
 #(
-    parameter int ITER_INDEX_W   = 7,
-    parameter int LOG_EST_DIGITS = 5
+    parameter int ITER_INDEX_W = 7
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic                           i_clear,
-    input logic                           i_d128,
-    input logic                           i_add_valid,
-    input elem_r_w_t                      i_addend,
+    input prod_t                          i_pass_prod,
+    input coef_t                          i_norm,
+    input logic                           i_place,
+    input logic                           i_place_norm,
+    input elem_shift_t                    i_place_shift,
+    input logic                           i_place_negate,
+    input logic                           i_add_ten_ln10,
     input logic                           i_first,
     input logic                           i_step,
     input logic        [ITER_INDEX_W-1:0] i_index,
-    input logic                           i_settle,
-    input logic                           i_correct,
     input logic                           i_log_step,
     input logic signed [             4:0] i_log_digit,
 
-    output logic [4*LOG_EST_DIGITS-1:0] o_west,
-    output elem_r_e_t o_e
+    output elem_r_w_t                         o_w_sum,
+    output logic        [ELEM_R_W_DIGITS-1:0] o_w_carry,
+    output logic signed [                4:0] o_digit,
+    output logic        [               19:0] o_first_e
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
@@ -111,8 +114,6 @@ module vdf_elem_iter
 
   localparam elem_product_table_t DIGIT_PRODUCT = product_table();
 
-  logic [4*LOG_EST_DIGITS-1:0] log_field;
-  logic log_raw_carry;
   logic log_wrap;
   logic [3:0] log_magnitude;
   logic log_negative;
@@ -121,19 +122,6 @@ module vdf_elem_iter
   elem_r_w_t units_term;
   elem_r_w_t tens_term;
   elem_r_w_t wrap_term;
-
-  always_comb begin
-    logic [4:0] digit_sum;
-    logic ripple;
-    ripple = 1'b0;
-    for (int i = 0; i < LOG_EST_DIGITS; i++) begin
-      digit_sum = {1'b0, w_sum_r[4*(WD-LOG_EST_DIGITS+i)+:4]} +
-          5'(w_carry_r[WD-LOG_EST_DIGITS+i]) + 5'(ripple);
-      ripple = digit_sum >= 5'd10;
-      log_field[4*i+:4] = ripple ? 4'(digit_sum - 5'd10) : digit_sum[3:0];
-    end
-    log_raw_carry = ripple;
-  end
 
   // The wrap is read from the tens position alone, without the ripple of the estimate. With
   // |W| <= 10.5 that position is at most 1 for an unwrapped sum and at least 8 for a wrapped one.
@@ -197,6 +185,18 @@ module vdf_elem_iter
     repeat_term[4*(WD-1)+:4] = !digit[4] && digit != '0 ? 4'd9 : 4'd0;
   end
 
+  // Borrowed products come straight from the input of the unit and the argument from its
+  // register. A negated operand takes the nine's complement without the unit, so it lands one
+  // unit of the last W digit low.
+  elem_r_w_t placed;
+
+  always_comb begin
+    placed = elem_r_w_t'(elem_place(i_place_norm ? prod_t'(i_norm) : i_pass_prod, i_place_shift));
+    if (i_place_negate) begin
+      for (int i = 0; i < WD; i++) placed[4*i+:4] = 4'd9 - placed[4*i+:4];
+    end
+  end
+
   // Next remainder. The loads share one carry-save step, and the logarithm step has its own chain
   // of three, so that the late product and digit paths pass through one step only.
   always_comb begin
@@ -206,13 +206,13 @@ module vdf_elem_iter
     elem_cs_t  log_next;
     elem_acc_t operand;
     logic      complement;
-    w_update = i_add_valid || i_first || i_step || i_log_step;
+    w_update = i_place || i_add_ten_ln10 || i_first || i_step || i_log_step;
     held.digits = elem_acc_t'(w_sum_r);
     held.carries = ELEM_CS_DIGITS'(w_carry_r);
     shifted.digits = elem_acc_t'({w_sum_r[W_BITS-5:0], 4'd0});
     shifted.carries = ELEM_CS_DIGITS'({w_carry_r[WD-2:0], 1'b0});
 
-    operand = elem_acc_t'(i_addend);
+    operand = elem_acc_t'(placed);
     complement = 1'b0;
     if (i_first) begin
       operand = elem_acc_t'(first_term);
@@ -221,6 +221,8 @@ module vdf_elem_iter
       operand = elem_acc_t'(repeat_term);
     end else if (i_step) begin
       operand = elem_acc_t'(step_term);
+    end else if (i_add_ten_ln10) begin
+      operand = elem_acc_t'(ELEM_R_W_NEG_TEN_LN10);
     end
     loaded = elem_cs_add((i_first || (i_step && !repeat_step)) ? shifted : held, operand,
                          complement, complement);
@@ -243,26 +245,10 @@ module vdf_elem_iter
     end
   end
 
-  // product E and the final correction
-  vdf_elem_prod #(
-      .INDEX_W(ITER_INDEX_W)
-  ) u_prod (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_d128   (i_d128),
-      .i_first  (i_first),
-      .i_first_e(first_e),
-      .i_step   (i_step),
-      .i_index  (i_index),
-      .i_digit  (digit),
-      .i_settle (i_settle),
-      .i_correct(i_correct),
-      .i_w_sum  (w_sum_r),
-      .i_w_carry(w_carry_r),
-      .o_e      (o_e)
-  );
-
-  assign o_west = log_field;
+  assign o_w_sum   = w_sum_r;
+  assign o_w_carry = w_carry_r;
+  assign o_digit   = digit;
+  assign o_first_e = first_e;
 
 `ifndef SYNTHESIS
   // every selected digit has a row
@@ -280,17 +266,14 @@ module vdf_elem_iter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_log_step |-> i_index >= ITER_INDEX_W'(2));
 
-  // the one-digit wrap agrees with the five-digit estimate
-  logic log_field_wrap;
-
-  assign log_field_wrap = log_raw_carry || log_field[4*LOG_EST_DIGITS-1-:4] >= 4'd5;
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_log_step |-> log_wrap == log_field_wrap);
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_add_valid, i_first, i_step, i_log_step}
+      {i_place, i_add_ten_ln10, i_first, i_step, i_log_step}
   ));
+
+  // every placement lies inside the range of the shifter
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_place |-> int'(i_place_shift) >= -ELEM_SHIFT_BIAS &&
+      int'(i_place_shift) < (1 << (ELEM_SHIFT_W - 1)) - ELEM_SHIFT_BIAS);
 `endif
 
 endmodule

@@ -11,21 +11,26 @@ module vdf_elem_log
     input logic                    i_clear,
     input logic                    i_d128,
     input logic                    i_log10,
-    input logic      [INDEX_W-1:0] i_index,
-    input logic      [INDEX_W-1:0] i_sigma,
-    input elem_est_t               i_west,
+    input logic                    i_start,
+    input logic      [INDEX_W-1:0] i_start_index,
+    input elem_est_t               i_w_lead,
+    input logic      [        4:0] i_w_lead_carry,
 
     // digit selection and accumulation
     input  logic               i_select,
     input  logic               i_apply,
     output logic signed [ 4:0] o_digit,
+    input  prod_t              i_pass_prod,
+    input  coef_t              i_norm,
+    input  logic        [ 4:0] i_x_shift,
+    input  logic               i_product_low,
+    input  logic               i_place_negate,
+    input  logic               i_capture,
     input  logic               i_add_valid,
-    input  elem_acc_t          i_addend,
-    input  logic               i_addend_negate,
+    input  logic               i_add_x,
     input  logic               i_init,
     input  logic               i_unit,
     input  logic        [ 7:0] i_first_index,
-    input  logic               i_k_valid,
     input  logic        [19:0] i_k_digits,
     input  logic               i_k_negative,
 
@@ -82,17 +87,51 @@ module vdf_elem_log
   localparam elem_thresholds_t SLOW_THR = select_thresholds(1'b0);
   localparam elem_thresholds_t FIRST_THR = select_thresholds(1'b1);
 
+  // Own copies of the function, the format, the step index and its distance from sigma, so that
+  // the table terms and their shifts start from registers of this module. A run starts at
+  // j0 = sigma + 2.
+  logic log10_r;
+  logic d128_r;
+  logic [INDEX_W-1:0] index_r;
+  logic [INDEX_W-1:0] shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      log10_r <= i_log10;
+      d128_r  <= i_d128;
+      index_r <= i_start_index;
+      shift_r <= INDEX_W'(2);
+    end else if (i_apply) begin
+      index_r <= index_r + 1'b1;
+      shift_r <= shift_r + 1'b1;
+    end
+  end
+
+  // five-digit estimate of W, each position its sum digit and carry bit with the ripple from below
+  elem_est_t west;
+  logic west_carry;
+
+  always_comb begin
+    logic [4:0] digit_sum;
+    west_carry = 1'b0;
+    for (int i = 0; i < EST_DIGITS; i++) begin
+      digit_sum = {1'b0, i_w_lead[4*i+:4]} + 5'(i_w_lead_carry[i]) + 5'(west_carry);
+      west_carry = digit_sum >= 5'd10;
+      west[4*i+:4] = west_carry ? 4'(digit_sum - 5'd10) : digit_sum[3:0];
+    end
+  end
+
   // slow selection, -round(West) or the step-2 rule
   elem_est_t biased_west;
   logic [HALF_STEPS-1:0] above;
   logic signed [4:0] slow_digit;
 
   always_comb begin
-    biased_west = i_west;
-    biased_west[4*EST_DIGITS-1-:4] = i_west[4*EST_DIGITS-1-:4] >= 4'd5 ?
-        i_west[4*EST_DIGITS-1-:4] - 4'd5 : i_west[4*EST_DIGITS-1-:4] + 4'd5;
+    biased_west = west;
+    biased_west[4*EST_DIGITS-1-:4] = west[4*EST_DIGITS-1-:4] >= 4'd5 ?
+        west[4*EST_DIGITS-1-:4] - 4'd5 : west[4*EST_DIGITS-1-:4] + 4'd5;
     for (int h = 0; h < HALF_STEPS; h++) begin
-      above[h] = biased_west >= (int'(i_index) == 2 ? FIRST_THR[h] : SLOW_THR[h]);
+      above[h] = biased_west >= (int'(index_r) == 2 ? FIRST_THR[h] : SLOW_THR[h]);
     end
     slow_digit = above[0] ? 5'sd0 : 5'sd9;
     for (int h = 0; h < HALF_STEPS; h++) begin
@@ -113,10 +152,10 @@ module vdf_elem_log
     logic [3:0] tenths;
     logic round_up;
     digit_mod = digit_r[4] ? 4'(digit_r + 5'sd10) : 4'(digit_r);
-    units_sum = {1'b0, i_west[4*EST_DIGITS-5-:4]} + {1'b0, digit_mod};
+    units_sum = {1'b0, west[4*EST_DIGITS-5-:4]} + {1'b0, digit_mod};
     fast_high = units_sum >= 5'd10 ? 4'(units_sum - 5'd10) : units_sum[3:0];
-    tenths = i_west[4*EST_DIGITS-9-:4];
-    round_up = i_west[4*EST_DIGITS-13-:4] >= 4'd5;
+    tenths = west[4*EST_DIGITS-9-:4];
+    round_up = west[4*EST_DIGITS-13-:4] >= 4'd5;
     fast_low = tenths + 4'(round_up);
     if (fast_low == 4'd10) begin
       fast_low  = 4'd0;
@@ -141,12 +180,12 @@ module vdf_elem_log
   logic cube_in_range;
   int term_shift;
 
-  assign series = int'(i_index) > (i_d128 ? ELEM_R_J_TABLE : ELEM_R_J_TABLE_D64);
-  assign term_shift = int'(i_index) - int'(i_sigma);
+  assign series = int'(index_r) > (d128_r ? ELEM_R_J_TABLE : ELEM_R_J_TABLE_D64);
+  assign term_shift = int'(shift_r);
 
   // The cubic term is left out once it lies wholly below the last digit of B. Its floor would
   // otherwise add a unit of B at every step with a negative digit.
-  assign cube_in_range = term_shift + 2 * int'(i_index) < SHIFT_LIMIT;
+  assign cube_in_range = term_shift + 2 * int'(index_r) < SHIFT_LIMIT;
 
   // A negative result starts one unit of B low, so that the nine's complement of B is its
   // magnitude. The result is negative when k < 0, or k = 0 and m lies below one.
@@ -154,9 +193,31 @@ module vdf_elem_log
 
   assign result_negative = i_k_negative || (i_k_digits == '0 && i_first_index[7:4] >= 4'd5);
 
-  // At most four terms per cycle: a product or x, a logarithm term, then the quadratic series
-  // term, k or the unit, and the cubic series term. The start terms and the digit terms never
-  // meet in one cycle.
+  // The products for B are k ln10 in one or two passes, placed with the shift of the high or low
+  // pass, and registered before they are added, without the flush, to keep the late product and
+  // flush inputs out of the accumulator. B is cleared at the next accept. The decode cycle of exp
+  // near one places x, at most 10^-20, 7 to 22 digits down and adds it in the last step, which no
+  // other term uses in that cycle.
+  elem_acc_t x_placed;
+  elem_acc_t product_high;
+  elem_acc_t product_low;
+  elem_acc_t product_r;
+  logic product_negate_r;
+
+  assign x_placed = elem_acc_t'(i_norm) >> (4 * int'(i_x_shift));
+  assign product_high = elem_place(i_pass_prod, -elem_shift_t'(ELEM_R_A_FRAC - 33));
+  assign product_low = elem_place(i_pass_prod, elem_shift_t'(67 - ELEM_R_A_FRAC));
+
+  always_ff @(posedge i_clk) begin
+    if (i_capture) begin
+      product_r <= i_product_low ? product_low : product_high;
+      product_negate_r <= i_place_negate;
+    end
+  end
+
+  // At most four terms per cycle: a product, a logarithm term, then the quadratic series term, k
+  // or the unit, and the cubic series term or x. The start terms and the digit terms never meet in
+  // one cycle.
   elem_acc_t term_product;
   elem_acc_t term_log;
   elem_acc_t term_extra;
@@ -174,14 +235,14 @@ module vdf_elem_log
   elem_r_t_t first_term;
 
   vdf_elem_log_rom u_log_rom (
-      .i_log10(i_log10),
-      .i_index(i_index),
+      .i_log10(log10_r),
+      .i_index(index_r),
       .i_digit(digit_r),
       .o_term (table_term)
   );
 
   vdf_elem_series_rom u_series_rom (
-      .i_log10    (i_log10),
+      .i_log10    (log10_r),
       .i_digit    (digit_r),
       .o_linear   (linear_term),
       .o_quadratic(quadratic_term),
@@ -189,14 +250,14 @@ module vdf_elem_log
   );
 
   vdf_elem_log_first_rom u_first_rom (
-      .i_log10(i_log10),
+      .i_log10(log10_r),
       .i_index(i_first_index),
       .o_term (first_term)
   );
 
   always_comb begin
-    term_product = i_add_valid ? i_addend : '0;
-    product_subtract = i_add_valid && i_addend_negate;
+    term_product = i_add_valid ? product_r : '0;
+    product_subtract = i_add_valid && product_negate_r;
 
     term_log = '0;
     log_subtract = i_apply || i_init;
@@ -207,8 +268,8 @@ module vdf_elem_log
     term_extra = '0;
     extra_subtract = 1'b0;
     if (i_apply && series) begin
-      term_extra = align(quadratic_term, term_shift + int'(i_index));
-    end else if (i_init && i_k_valid) begin
+      term_extra = align(quadratic_term, term_shift + int'(index_r));
+    end else if (i_init && log10_r) begin
       term_extra = elem_acc_t'(i_k_digits) << (4 * ELEM_R_A_FRAC);
       extra_subtract = i_k_negative;
     end else if (i_unit) begin
@@ -217,10 +278,13 @@ module vdf_elem_log
 
     term_cube = '0;
     cube_subtract = i_apply && series && cube_in_range;
-    if (i_init && result_negative) begin
+    if (i_add_x) begin
+      term_cube = x_placed;
+      cube_subtract = i_place_negate;
+    end else if (i_init && result_negative) begin
       term_cube = {B_DIGITS{4'd9}};
     end else if (cube_subtract) begin
-      term_cube = align(cubic_term, term_shift + 2 * int'(i_index));
+      term_cube = align(cubic_term, term_shift + 2 * int'(index_r));
     end
 
     acc_nxt.digits = acc_sum_r;
@@ -242,33 +306,14 @@ module vdf_elem_log
   end
 
   // resolve, then take the magnitude
-  elem_acc_t carry_digits;
-  elem_acc_t resolved;
+  elem_cs_t acc_value;
   elem_acc_t resolved_r;
   elem_acc_t negated;
   elem_acc_t magnitude_r;
   logic negative_r;
-  // the sum wraps modulo the accumulator width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic resolve_carry;
-  logic resolve_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    carry_digits = '0;
-    for (int i = 0; i < B_DIGITS; i++) carry_digits[4*i] = acc_carry_r[i];
-  end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(B_DIGITS)
-  ) u_resolve (
-      .i_x       (acc_sum_r),
-      .i_y       (carry_digits),
-      .i_carry   (1'b0),
-      .o_sum     (resolved),
-      .o_carry   (resolve_carry),
-      .o_all_nine(resolve_nine)
-  );
+  assign acc_value.digits  = acc_sum_r;
+  assign acc_value.carries = acc_carry_r;
 
   // magnitude of a negative B, which started one unit low
   always_comb begin
@@ -276,7 +321,7 @@ module vdf_elem_log
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_resolve) resolved_r <= resolved;
+    if (i_resolve) resolved_r <= elem_cs_resolve(acc_value);
     if (i_settle) begin
       negative_r  <= resolved_r[B_BITS-1-:4] >= 4'd5;
       magnitude_r <= resolved_r[B_BITS-1-:4] >= 4'd5 ? negated : resolved_r;
@@ -291,31 +336,41 @@ module vdf_elem_log
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_apply, i_init, i_unit}));
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_x |-> !i_apply && !i_init);
+
   // The cubic entries overflow their two integer digits from |e| = 6, and the tables hold only
   // the digits -5 to 5 beyond j = 2.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apply && i_index != INDEX_W'(2) |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
+      i_apply && index_r != INDEX_W'(2) |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
 
   // the digit stays inside -9..9 without clamping
-  function automatic int west_value(elem_est_t west);
+  function automatic int west_value(elem_est_t estimate);
     int value;
     value = 0;
-    for (int i = EST_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(west[4*i+:4]);
-    return west[4*EST_DIGITS-1-:4] >= 4'd5 ? value - 100000 : value;
+    for (int i = EST_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(estimate[4*i+:4]);
+    return estimate[4*EST_DIGITS-1-:4] >= 4'd5 ? value - 100000 : value;
   endfunction
 
   int west_now;
   int west_next;
 
-  assign west_now  = west_value(i_west);
+  assign west_now  = west_value(west);
   assign west_next = 10 * (west_now + 1000 * int'(digit_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_select && i_index != INDEX_W'(2) |-> west_now >= -19 * HALF_UNIT && west_now < 19 * HALF_UNIT);
+      i_select && index_r != INDEX_W'(2) |-> west_now >= -19 * HALF_UNIT && west_now < 19 * HALF_UNIT);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apply && int'(i_index) >= SHADOW_FIRST |->
+      i_apply && int'(index_r) >= SHADOW_FIRST |->
       west_next >= -19 * HALF_UNIT && west_next < 19 * HALF_UNIT);
+
+  // the one-digit wrap of the W step agrees with the five-digit estimate
+  logic [4:0] lead_tens;
+
+  assign lead_tens = {1'b0, i_w_lead[4*EST_DIGITS-1-:4]} + 5'(i_w_lead_carry[EST_DIGITS-1]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apply |-> (lead_tens >= 5'd5) == (west_carry || west[4*EST_DIGITS-1-:4] >= 4'd5));
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 module vdf_elem_prod
   import vdf_elem_pkg::*;
+  import vdf_elem_types_pkg::*;
 #(
     parameter int INDEX_W = 7
 ) (
@@ -26,14 +27,8 @@ module vdf_elem_prod
   localparam int E_BITS = 4 * ED;
 
   // remainder left after the last digit, resolved for the final correction
-  elem_r_w_t w_carry_digits;
   elem_r_w_t w_resolved;
   elem_r_w_t w_final_r;
-
-  always_comb begin
-    w_carry_digits = '0;
-    for (int i = 0; i < WD; i++) w_carry_digits[4*i] = i_w_carry[i];
-  end
 
   always_ff @(posedge i_clk) begin
     if (i_settle) w_final_r <= w_resolved;
@@ -187,7 +182,7 @@ module vdf_elem_prod
 
   // resolve: S + H + correction to two operands, then one carry chain
   elem_r_e_t resolve_sum;
-  elem_r_e_t resolve_carry;
+  logic [ED-1:0] resolve_carry;
   elem_r_e_t e_resolved;
 
   always_comb begin
@@ -202,7 +197,7 @@ module vdf_elem_prod
       total = {1'b0, sum_digits[4*i+:4]} + 5'(carry_bits[i]) + {1'b0, correction[4*i+:4]};
       if (total >= 5'd10) begin
         resolve_sum[4*i+:4] = 4'(total - 5'd10);
-        if (i < ED - 1) resolve_carry[4*(i+1)] = 1'b1;
+        if (i < ED - 1) resolve_carry[i+1] = 1'b1;
       end else begin
         resolve_sum[4*i+:4] = total[3:0];
       end
@@ -211,27 +206,14 @@ module vdf_elem_prod
 
   // One carry chain resolves W after the last digit and E in the correction cycle. Both sums
   // wrap modulo their register width.
-  elem_r_w_t resolve_x;
-  elem_r_w_t resolve_y;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      resolve_carry_out;
-  logic      resolve_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
+  elem_cs_t resolve_input;
 
-  assign resolve_x = i_settle ? i_w_sum : elem_r_w_t'(resolve_sum);
-  assign resolve_y = i_settle ? w_carry_digits : elem_r_w_t'(resolve_carry);
+  always_comb begin
+    resolve_input.digits  = i_settle ? elem_acc_t'(i_w_sum) : elem_acc_t'(resolve_sum);
+    resolve_input.carries = i_settle ? ELEM_CS_DIGITS'(i_w_carry) : ELEM_CS_DIGITS'(resolve_carry);
+  end
 
-  vdf_bcd_add #(
-      .NUM_DIGITS(WD)
-  ) u_resolve (
-      .i_x       (resolve_x),
-      .i_y       (resolve_y),
-      .i_carry   (1'b0),
-      .o_sum     (w_resolved),
-      .o_carry   (resolve_carry_out),
-      .o_all_nine(resolve_all_nine)
-  );
-
+  assign w_resolved = elem_r_w_t'(elem_cs_resolve(resolve_input));
   assign e_resolved = elem_r_e_t'(w_resolved);
 
   always_ff @(posedge i_clk) begin

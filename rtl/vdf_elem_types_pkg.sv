@@ -1,5 +1,6 @@
 package vdf_elem_types_pkg;
 
+  import vdf_pkg::*;
   import vdf_elem_pkg::*;
 
   // accumulator B and the carry-save frame shared by W and B
@@ -12,6 +13,12 @@ package vdf_elem_types_pkg;
     logic [ELEM_CS_DIGITS-1:0]   carries;
     logic [4*ELEM_CS_DIGITS-1:0] digits;
   } elem_cs_t;
+
+  // operand placement
+  localparam int ELEM_SHIFT_W = 8;
+  localparam int ELEM_SHIFT_BIAS = 48;
+
+  typedef logic signed [ELEM_SHIFT_W-1:0] elem_shift_t;
 
   // logarithm digit selection
   localparam int ELEM_EST_DIGITS = 5;
@@ -70,6 +77,43 @@ package vdf_elem_types_pkg;
       end
     end
     return result;
+  endfunction
+
+  // Carry-save value to plain BCD. The carry ripples through the digits one gate per digit, which
+  // fits the cycle of a resolve step in a fraction of the cells of a prefix adder. The carry out of
+  // the top digit is dropped.
+  function automatic elem_acc_t elem_cs_resolve(elem_cs_t value);
+    elem_acc_t result;
+    logic ripple;
+    ripple = 1'b0;
+    for (int i = 0; i < ELEM_CS_DIGITS; i++) begin
+      logic [3:0] digit;
+      logic [3:0] plain;
+      logic [3:0] raised;
+      logic generate_carry;
+      logic propagate_carry;
+      digit = value.digits[4*i+:4];
+      generate_carry = value.carries[i] && digit == 4'd9;
+      propagate_carry = value.carries[i] ? digit == 4'd8 : digit == 4'd9;
+      plain = generate_carry ? 4'd0 : digit + 4'(value.carries[i]);
+      raised = generate_carry ? 4'd1 : (propagate_carry ? 4'd0 : plain + 4'd1);
+      result[4*i+:4] = ripple ? raised : plain;
+      ripple = generate_carry || (propagate_carry && ripple);
+    end
+    return result;
+  endfunction
+
+  // Digit i of the frame takes digit i + shift of the source, for shifts from -48 to 79 digits.
+  // The largest steps come first, so that each level is only as wide as the steps after it reach.
+  function automatic elem_acc_t elem_place(prod_t source, elem_shift_t shift);
+    logic [4*(PROD_DIGITS+ELEM_SHIFT_BIAS)-1:0] level;
+    logic [ELEM_SHIFT_W-2:0] amount;
+    amount = (ELEM_SHIFT_W - 1)'(shift + elem_shift_t'(ELEM_SHIFT_BIAS));
+    level  = {source, {(4 * ELEM_SHIFT_BIAS) {1'b0}}};
+    for (int b = ELEM_SHIFT_W - 2; b >= 0; b--) begin
+      if (amount[b]) level = level >> (4 * (1 << b));
+    end
+    return elem_acc_t'(level);
   endfunction
 
 endpackage
