@@ -125,7 +125,8 @@ synth-%: | $(BUILD)
 # layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
 # the default partitions are the units, sub-modules and glues under 40,000 cells in make synth, and PNR_JOBS run at once
 PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane \
-  vdf_unpack_glue vdf_mul_subtree vdf_mul_sum vdf_mul_glue vdf_regfile_slice vdf_retire_glue vdf_glue
+  vdf_unpack_glue vdf_mul_subtree vdf_mul_sum vdf_mul_glue vdf_regfile_slice vdf_retire_glue vdf_elem_iter vdf_elem_prod \
+  vdf_elem_log vdf_elem_final vdf_elem_glue vdf_glue
 PNR_JOBS ?= 2
 PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
 PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
@@ -150,7 +151,7 @@ GLUE_PARTS_vdf_top = $(SYNTH_UNITS)
 GLUE_PARTS_vdf_unpack = vdf_unpack_convert vdf_unpack_lane
 GLUE_PARTS_vdf_mul = vdf_mul_sum vdf_mul_subtree
 GLUE_PARTS_vdf_retire = vdf_regfile_slice
-GLUE_PARTS_vdf_elem ?=
+GLUE_PARTS_vdf_elem = vdf_elem_iter vdf_elem_prod vdf_elem_log vdf_elem_final
 GLUES := vdf_glue $(addsuffix _glue,vdf_unpack vdf_mul vdf_retire vdf_elem)
 
 $(addprefix pnr-,$(GLUES)): pnr-%: $(BUILD)/glue/%.v
