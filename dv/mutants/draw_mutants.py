@@ -33,9 +33,20 @@ SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|impo
                   r"`|assert|property|a_|[a-z_]+:\s*assert|\)|\()")
 
 
-def candidates(unit_files):
+# line numbers that a change since the given revision added to a file
+def added_lines(path, since):
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    added = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        added.update(range(int(start), int(start) + (int(count) if count else 1)))
+    return added
+
+
+def candidates(unit_files, since=None):
     lines = []
     for path in unit_files:
+        added = added_lines(path, since) if since else None
         in_assertions = False
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
@@ -46,6 +57,8 @@ def candidates(unit_files):
                     continue
                 if in_assertions or SKIP.match(text) or "<=" not in text and "=" not in text \
                         and "if (" not in text:
+                    continue
+                if added is not None and number not in added:
                     continue
                 if mutate(text.rstrip("\n")) is not None:
                     lines.append(f"{path}:{number}")
@@ -112,6 +125,7 @@ def main():
     parser.add_argument("--datapath", nargs="+", required=True, help="datapath files")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="vilaine")
+    parser.add_argument("--since", help="draw only from lines added since this revision")
     parser.add_argument("--test", action="append", default=[],
                         help="file=test pairs naming the test that runs each file's mutants")
     args = parser.parse_args()
@@ -124,9 +138,13 @@ def main():
     taken = {(row[1], row[2]) for row in rows}
     picked = []
     for group, share in ((args.control, args.count // 2), (args.datapath, args.count - args.count // 2)):
-        pool = [line for line in candidates(group) if tuple(line.split(":")) not in taken]
+        pool = [line for line in candidates(group, args.since) if tuple(line.split(":")) not in taken]
         picked += draw(pool, share, args.seed)
-    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
+    # ids of rows that left the table are not given again
+    history = subprocess.run(["git", "log", "-p", "--", os.path.relpath(TABLE, ROOT)], cwd=ROOT,
+                             capture_output=True, text=True).stdout
+    used = [int(row[0][1:]) for row in rows] + [int(ident) for ident in re.findall(r"^[-+]M(\d+)\t", history, re.M)]
+    next_id = max(used, default=0) + 1
     with open(TABLE, "a") as handle:
         if not rows:
             handle.write("# deliberate test bugs, applied one at a time to a copy of the tree\n")
