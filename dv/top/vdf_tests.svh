@@ -251,6 +251,7 @@ class vdf_tests;
       "latency": test_latency();
       "throughput": test_throughput();
       "one": test_one();
+      "stress": test_stress();
       default: begin
         bit found = 1'b0;
         run_mul_test(found);
@@ -1148,5 +1149,6 @@ class vdf_tests;
   `include "vdf_tests_cvt.svh"
   `include "vdf_tests_elem.svh"
   `include "vdf_tests_worst.svh"
+  `include "vdf_tests_stress.svh"
 
 endclass
