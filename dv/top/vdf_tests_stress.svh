@@ -64,9 +64,9 @@
   localparam int STRESS_WATCHDOG = 3000;
   localparam int STRESS_REM_WATCHDOG = 15000;
 
-  longint stress_committed      [STRESS_CLASSES];
-  bit     stress_div_inside     [128];
-  bit     stress_elem_inside    [128];
+  longint stress_committed        [STRESS_CLASSES];
+  bit     stress_div_inside       [           128];
+  bit     stress_elem_inside      [           128];
   int     stress_div_flushed;
   int     stress_div_kept;
   int     stress_elem_flushed;
@@ -94,7 +94,8 @@
       OP_LOG10: return STRESS_LOG10;
       OP_EXP10: return STRESS_EXP10;
       OP_SR_READ, OP_SR_WRITE: return STRESS_STATUS;
-      default: return ins.opcode >= OP_CVT_D64DPD && ins.opcode <= OP_CVT_TO_PACKED_HI ?
+      default:
+      return ins.opcode >= OP_CVT_D64DPD && ins.opcode <= OP_CVT_TO_PACKED_HI ?
           STRESS_CVT : STRESS_ADD;
     endcase
   endfunction
@@ -183,15 +184,28 @@
   function void stress_reshape();
     int pick = $urandom_range(3);
     stim.recenter();
-    core.commit_delay_max = vdf_stimulus::chance(20) ? 40 : 4;
-    core.load_latency_max = vdf_stimulus::chance(20) ? 40 : 15;
-    core.st_ready_percent = pick == 0 ? 10 : pick == 1 ? 40 : pick == 2 ? 80 : 100;
-    core.idle_percent = vdf_stimulus::chance(30) ? 10 : 0;
-    core.commit_single_percent = vdf_stimulus::chance(30) ? 60 : 20;
-    pick = $urandom_range(3);
-    core.flush_permille = pick == 0 ? 0 : pick == 1 ? 1 : pick == 2 ? 3 : 8;
-    if (vdf_stimulus::chance(15)) stress_block_left = vdf_stimulus::urange(20, 300);
-    if (vdf_stimulus::chance(10)) stress_hold_left = vdf_stimulus::urange(10, 120);
+
+    // a tight stretch keeps every pipe busy, so that round slots and booked passes are contested
+    if (vdf_stimulus::chance(25)) begin
+      core.commit_delay_max = 1;
+      core.load_latency_max = 3;
+      core.st_ready_percent = 100;
+      core.idle_percent = 0;
+      core.commit_single_percent = 0;
+      core.commit_skip_percent = 0;
+      core.flush_permille = $urandom_range(1);
+    end else begin
+      core.commit_delay_max = vdf_stimulus::chance(20) ? 40 : 4;
+      core.load_latency_max = vdf_stimulus::chance(20) ? 40 : 15;
+      core.st_ready_percent = pick == 0 ? 10 : pick == 1 ? 40 : pick == 2 ? 80 : 100;
+      core.idle_percent = vdf_stimulus::chance(30) ? 10 : 0;
+      core.commit_single_percent = vdf_stimulus::chance(30) ? 60 : 20;
+      core.commit_skip_percent = 10;
+      pick = $urandom_range(3);
+      core.flush_permille = pick == 0 ? 0 : pick == 1 ? 1 : pick == 2 ? 3 : 8;
+      if (vdf_stimulus::chance(15)) stress_block_left = vdf_stimulus::urange(20, 300);
+      if (vdf_stimulus::chance(10)) stress_hold_left = vdf_stimulus::urange(10, 120);
+    end
 
     // Trap enables come in stretches, and inexact is enabled in few of them because nearly every
     // result then traps and flushes the work behind it.
@@ -200,8 +214,19 @@
       int_t value = stim.status_value(0, 3);
       if (!vdf_stimulus::chance(30)) enables[FLAG_INEXACT] = 1'b0;
       value[SR_ENABLES_LSB+:FLAG_W] = enables;
-      core.push(op(OP_SR_WRITE, FMT_W'($urandom_range(3)), RND_W'($urandom_range(4)), any_reg(),
-                   any_reg(), any_reg(), value));
+      core.push(op(
+                OP_SR_WRITE,
+                FMT_W'($urandom_range(
+                    3
+                )),
+                RND_W'($urandom_range(
+                    4
+                )),
+                any_reg(),
+                any_reg(),
+                any_reg(),
+                value
+                ));
     end
   endfunction
 
@@ -220,13 +245,7 @@
     if (vdf_stimulus::chance(70))
       core.push(load_operand(b, fmt, mul_operand(fmt, target / 2 + exponent_offset())));
     if (opcode == OP_FMA && vdf_stimulus::chance(70))
-      core.push(load_operand(
-                c,
-                fmt,
-                mul_operand(
-                    fmt, target + vdf_stimulus::urange(-20, 20)
-                )
-                ));
+      core.push(load_operand(c, fmt, mul_operand(fmt, target + vdf_stimulus::urange(-20, 20))));
     core.push(op(opcode, fmt, stim.rounding(20, 1), a, b, dst, '0, c));
     recent.push_back(dst);
     if (recent.size() > 4) void'(recent.pop_front());
@@ -267,7 +286,7 @@
 
   // a run of operations, each reading the result of the one before
   function void stress_chain();
-    int length = vdf_stimulus::urange(2, 6);
+    int   length = vdf_stimulus::urange(2, 6);
     reg_t source = recent.size() > 0 ? recent[recent.size()-1] : any_reg();
     for (int k = 0; k < length; k++) begin
       logic [OPC_W-1:0] opcode = STRESS_CHAIN_OPS[$urandom_range(19)];
@@ -285,12 +304,14 @@
   endfunction
 
   function void stress_memory();
-    repeat (vdf_stimulus::urange(1, 4)) begin
+    repeat (vdf_stimulus::urange(
+        1, 4
+    )) begin
       reg_t target = any_reg();
       if (vdf_stimulus::chance(60)) begin
         logic [FMT_W-1:0] fmt = any_format();
-        core.push(load_operand(target, fmt, vdf_stimulus::chance(20) ? stim.junk() :
-                                   stim.operand(fmt)));
+        core.push(load_operand(
+                  target, fmt, vdf_stimulus::chance(20) ? stim.junk() : stim.operand(fmt)));
       end else core.push(store(target, reg_format[target][1] || vdf_stimulus::chance(40)));
     end
   endfunction
@@ -318,12 +339,11 @@
     else if (pick < 41) push_divider_op();
     else if (pick < 44) stress_divider_raw();
     else if (pick < 54) stress_elem();
-    else if (pick < 62)
-      cvt_push(CVT_OPS[$urandom_range(10)], any_format(), stim.rounding(20, 1));
+    else if (pick < 62) cvt_push(CVT_OPS[$urandom_range(10)], any_format(), stim.rounding(20, 1));
     else if (pick < 72) stress_chain();
     else if (pick < 82) stress_memory();
-    else if (pick < 84) core.push(op(OP_SR_READ, any_format(), RM_TIES_EVEN, any_reg(), any_reg(),
-                                     any_reg()));
+    else if (pick < 84)
+      core.push(op(OP_SR_READ, any_format(), RM_TIES_EVEN, any_reg(), any_reg(), any_reg()));
     else core.push(random_instr(20, 8, 2, 20, 1));
     if (pick >= 34 && pick < 54 && vdf_stimulus::chance(25)) stress_arm_flush();
   endfunction
