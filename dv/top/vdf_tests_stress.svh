@@ -76,6 +76,8 @@
   int     stress_block_left;
   int     stress_hold_left;
   longint stress_trigger_cycle;
+  int     stress_flush_permille;
+  longint stress_cycle_limit;
 
   function int stress_class(vdf_instr ins);
     case (ins.lane)
@@ -150,6 +152,14 @@
     bit remainder = stress_remainder_busy();
     core.watchdog_limit = remainder ? STRESS_REM_WATCHDOG : STRESS_WATCHDOG;
     if (remainder) stress_remainder_cycles++;
+
+    // Random flushes pause while a remainder is in flight, because one that runs for thousands of
+    // cycles would otherwise be flushed and replayed without end. Flushes set on it still land.
+    core.flush_permille = remainder ? 0 : stress_flush_permille;
+    if (core.cycle > stress_cycle_limit && !core.hung) begin
+      core.fail($sformatf("stress: the stream has not ended after %0d cycles", core.cycle));
+      core.hung = 1'b1;
+    end
     core.st_block = stress_block_left > 0;
     core.commit_hold = stress_hold_left > 0;
     if (stress_block_left > 0) stress_block_left--;
@@ -193,7 +203,7 @@
       core.idle_percent = 0;
       core.commit_single_percent = 0;
       core.commit_skip_percent = 0;
-      core.flush_permille = $urandom_range(1);
+      stress_flush_permille = $urandom_range(1);
     end else begin
       core.commit_delay_max = vdf_stimulus::chance(20) ? 40 : 4;
       core.load_latency_max = vdf_stimulus::chance(20) ? 40 : 15;
@@ -202,7 +212,7 @@
       core.commit_single_percent = vdf_stimulus::chance(30) ? 60 : 20;
       core.commit_skip_percent = 10;
       pick = $urandom_range(3);
-      core.flush_permille = pick == 0 ? 0 : pick == 1 ? 1 : pick == 2 ? 3 : 8;
+      stress_flush_permille = pick == 0 ? 0 : pick == 1 ? 1 : pick == 2 ? 3 : 8;
       if (vdf_stimulus::chance(15)) stress_block_left = vdf_stimulus::urange(20, 300);
       if (vdf_stimulus::chance(10)) stress_hold_left = vdf_stimulus::urange(10, 120);
     end
@@ -387,7 +397,8 @@
     reset_at[0] = vdf_stimulus::urange(count / 4, count / 2);
     reset_at[1] = vdf_stimulus::chance(50) ? vdf_stimulus::urange(count / 2 + 1, count - 1) : -1;
     lively();
-    core.flush_permille = 5;
+    stress_flush_permille = 5;
+    stress_cycle_limit = 60 * longint'(count) + 200000;
     core.trap_flush_wait_max = 4;
     settle();
     for (int n = 0; n < count; n++) begin
