@@ -136,7 +136,7 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 
 ## Layout
 
-`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side, and its remaining logic is cut out with Yosys's `submod` as `<unit>_glue` (`make pnr-<unit>_glue`). The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue and vdf_glue (the logic of vdf_top between its units). vdf_elem is not in the list yet (see the known issues). Each partition's cells in `make synth-<partition>` are given below.
+`make pnr` lays out one partition per run, unit by unit, from the config and SDC of `make synth`. A partition must stay under 40,000 cells, so a larger unit is laid out as its own sub-modules, cut where the ports of each are registered on one side, and its remaining logic is cut out with Yosys's `submod` as `<unit>_glue` (`make pnr-<unit>_glue`). The default list is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue, vdf_elem_iter, vdf_elem_prod, vdf_elem_log, vdf_elem_final, vdf_elem_glue and vdf_glue (the logic of vdf_top between its units). Each partition's cells in `make synth-<partition>` are given below.
 
 | Partition | Instances | Cells | Setup WC alone (ps) | Hold BC alone (ps) |
 |---|---|---|---|---|
@@ -148,9 +148,14 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 | vdf_mul_glue | 1 | 26,032 | 193 | 37 |
 | vdf_regfile_slice | 4 | 13,587 | 754 | 64 |
 | vdf_retire_glue | 1 | 25,974 | 81 | 50 |
+| vdf_elem_iter | 1 | 31,794 | 476 | 59 |
+| vdf_elem_prod | 1 | 21,875 | 442 | 50 |
+| vdf_elem_log | 1 | 34,199 | 253 | 50 |
+| vdf_elem_final | 1 | 5,009 | 144 | 53 |
+| vdf_elem_glue | 1 | 9,499 | 568 | 46 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-The other partitions are whole units, with the cells of the synthesis table. Six partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, and vdf_hold and vdf_cvt on commit c217bde, and their sources are unchanged since then. vdf_unpack_lane ran on commit 360325d, whose vdf_unpack_lane is that of this tree, and vdf_glue on commit 295499f, whose vdf_top is that of this tree.
+The vdf_elem partitions were measured on commit fde7c9e, and this tree differs from it only in the reset of the operation word, which lies in vdf_elem_glue. The other partitions are whole units, with the cells of the synthesis table. Six partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, and vdf_hold and vdf_cvt on commit c217bde, and their sources are unchanged since then. vdf_unpack_lane ran on commit 360325d, whose vdf_unpack_lane is that of this tree, and vdf_glue on commit 295499f, whose vdf_top is that of this tree.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -169,8 +174,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
-- vdf_elem has 119,221 cells and 13,185 um^2 in `make synth-vdf_elem` (commit 6460022), down from 145,768 and 16,115. That is below vdf_mul in area (14,473 um^2) but not in cells (111,173 since the split of its array). The microarchitecture manual gives the cells by sub-module and table. The control of vdf_elem (18,967 cells), vdf_elem_iter with vdf_elem_prod (52,153) and vdf_elem_log (35,051) are the largest shares. Forming log10 from ln would save about 3,600 cells but take log10 over 48 cycles.
-- vdf_elem is not yet laid out. Its sub-modules are each under 40,000 cells (vdf_elem_prod 23,834, vdf_elem_iter without it 28,319, vdf_elem_log 35,051, vdf_elem_final 9,836, vdf_elem_arg 3,214), but vdf_elem_iter's addend input is registered on neither side of its boundary, so the shared port budget does not hold there, and the glue of vdf_elem has no partition list in the Makefile.
 - `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane and vdf_glue, each routed with no DRC violation and no negative slack at either corner. The layouts of vdf_div and vdf_unpack_convert (commit 360325d) were stopped by the out-of-memory killer in detailed routing, after 40 minutes of it, while synthesis, test and other layout jobs ran beside them. After global routing vdf_div showed -9 ps of setup slack at WC (-40 ps total, before detailed routing and its repair) and vdf_unpack_convert none. vdf_issue, vdf_lsq, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice and vdf_retire_glue have not been laid out; their best figures are the synthesis slacks of the tables above, each met at both corners.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
