@@ -3,14 +3,19 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
+# a failed check as each testbench prints it: top level, control and unit testbenches
+FAILED_CHECK = re.compile(r"^(\[\d+\] |tb_\w+: )?FAIL ")
+RUN_TIMEOUT = 1200
 
 
 def load_rows():
@@ -41,7 +46,9 @@ def test_commands():
     return commands
 
 
-# the other modules are unchanged, so they stay black boxes in the proof
+# The other modules are unchanged, so they stay black boxes in the proof. Joining the matched nets
+# into the partitions that read them leaves tens of partitions instead of hundreds, each with a sby
+# run of its own, and cuts the proof time four to ten times.
 EQY = """[gold]
 read_slang {gold} --top {top} {boxes}
 prep -top {top}
@@ -51,6 +58,9 @@ memory_map
 read_slang {gate} --top {top} {boxes}
 prep -top {top}
 memory_map
+
+[collect *]
+join *
 
 [strategy sby]
 use sby
@@ -81,7 +91,14 @@ def prove_equivalent(tree, top):
     return "equivalent (eqy)" if proved else "survived (equivalence not proved)"
 
 
-def run_one(row, commands, build, makeflags):
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_one(row, commands, main_build, build, makeflags):
     ident, path, number, old, new, test = row[:6]
     if test == "waived":
         return ident, "waived, " + row[6]
@@ -106,22 +123,46 @@ def run_one(row, commands, build, makeflags):
         return ident, prove_equivalent(tree, test.split()[1])
     env = dict(os.environ, BUILD=os.path.join(tree, "build"), MAKEFLAGS=makeflags)
     target, command = commands[test]
+
+    # the vector files depend on their generators alone, so those of the main build serve every copy
+    for vectors in re.findall(r"\+vectors=\$BUILD/(\S+)", command):
+        made = os.path.join(main_build, vectors)
+        if os.path.exists(made):
+            os.makedirs(os.path.dirname(os.path.join(env["BUILD"], vectors)), exist_ok=True)
+            shutil.copy2(made, os.path.join(env["BUILD"], vectors))
     start = time.time()
     build_run = subprocess.run(f"make -s {target}", shell=True, cwd=tree, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if build_run.returncode != 0:
         return ident, "not built"
     built = time.time()
-    try:
-        run = subprocess.run(command, shell=True, cwd=tree, env=env, timeout=1200,
-                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    except subprocess.TimeoutExpired:
-        return ident, "survived (wall-clock time-out is not a kill)"
+    # the first failed check decides the verdict, so the run stops there; stdbuf makes the
+    # testbench print line by line, where it would otherwise hold its output until exit
+    log = []
+    process = subprocess.Popen(f"stdbuf -oL {command}", shell=True, cwd=tree, env=env, stdin=subprocess.DEVNULL,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", start_new_session=True)
+    timed_out = threading.Event()
+    timer = threading.Timer(RUN_TIMEOUT, lambda: timed_out.set() or stop(process))
+    timer.start()
+    first_failure = None
+    for line in process.stdout:
+        log.append(line)
+        if FAILED_CHECK.match(line):
+            first_failure = line
+            stop(process)
+            break
+    process.stdout.close()
+    code = process.wait()
+    timer.cancel()
     with open(os.path.join(tree, "mutant.log"), "w") as handle:
-        handle.write(run.stdout)
-    counts = RESULT.findall(run.stdout)
+        handle.writelines(log)
+    if timed_out.is_set() and not first_failure:
+        return ident, "survived (wall-clock time-out is not a kill)"
+    output = "".join(log)
+    counts = RESULT.findall(output)
     seconds = f" (build {built - start:.0f} s, run {time.time() - built:.0f} s)"
-    if run.returncode != 0 or not counts or any(int(failed) for _, _, failed in counts):
+    if first_failure or code != 0 or not counts or any(int(failed) for _, _, failed in counts):
         return ident, "killed" + seconds
     return ident, "survived" + seconds
 
@@ -158,12 +199,12 @@ def main():
         return 1
     rows = [row for _, row in rows if not args.ids or row[0] in args.ids]
 
-    # the builds of the top-level testbench are the longest, so they start first
-    rows.sort(key=lambda row: row[5] not in commands or commands[row[5]][0] != "top-tb")
+    # the proofs and the builds of the top-level testbench are the longest, so they start first
+    rows.sort(key=lambda row: 0 if row[5].startswith("eqy ") else 1 if commands.get(row[5], ("",))[0] == "top-tb" else 2)
     descriptor, makeflags = job_server(build, args.jobs)
     passed = failed = waived = 0
     with ThreadPoolExecutor(args.jobs) as pool:
-        for (ident, verdict), row in zip(pool.map(lambda row: run_one(row, commands, build, makeflags), rows), rows):
+        for (ident, verdict), row in zip(pool.map(lambda row: run_one(row, commands, main_build, build, makeflags), rows), rows):
             print(f"{ident} {row[1]}:{row[2]} {row[5] if row[5] != 'waived' else ''}: {verdict}", flush=True)
             if verdict.startswith("waived"):
                 waived += 1
