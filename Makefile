@@ -11,14 +11,14 @@ NPROC ?= $(shell nproc)
 VERILATOR ?= verilator
 VFLAGS ?=
 
-# Every testbench is built once, with line and cover-point coverage, for make test, coverage and accuracy.
+# Every testbench is built once, with line and cover-point coverage, for make test and coverage.
 # Verilator only writes the C++, and the compile runs as a sub-make, so that the builds of several
 # testbenches share the job slots of the make that started them. The generated files are compiled one
 # by one (no output groups) to spread them over the slots and to let ccache find the unchanged ones.
 COVER_FLAGS ?= --coverage-line --coverage-user
 COVER_SOURCES := dv/coverage/vdf_cover_reset.sv dv/coverage/vdf_cover.cpp
 COVER_EXIT = -CFLAGS -DVDF_COVER_EXIT=$(1) -LDFLAGS -Wl,--wrap=$(1)
-VSIM := $(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(NPROC) --output-groups 0 -Wno-fatal \
+VSIM = $(VERILATOR) --cc --exe --main --timing --assert --verilate-jobs $(NPROC) --output-groups 0 -Wno-fatal \
   --x-initial unique --x-assign unique $(COVER_FLAGS) $(VFLAGS) $(COVER_SOURCES)
 
 # ccache serves the generated files that a mutant leaves unchanged; the shared cache sits in the main build
@@ -180,11 +180,11 @@ gate: | $(BUILD)
 	python3 dv/gate/run_gate.py --build $(BUILD)/gate $(addprefix --synth ,$(GATE_SYNTH)) $(GATE_FLAGS)
 
 top-tb: $(BUILD)/top/vdf_tb
-$(BUILD)/top/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) dv/top/vdf_tb_dpi.cpp $(MODEL_C) \
-  dv/coverage/vdf_cover.sv $(COVER_SOURCES) | $(BUILD)
+$(BUILD)/top/vdf_tb $(BUILD)/top-plain/vdf_tb: $(BUILD)/%/vdf_tb: $(RTL) $(shell cat $(TOP_TB_F)) $(wildcard dv/top/*.svh) \
+  dv/top/vdf_tb_dpi.cpp $(MODEL_C) dv/coverage/vdf_cover.sv $(COVER_SOURCES) | $(BUILD)
 	$(VSIM) -Idv/model -Idv/top -f $(RTL_F) -f $(TOP_TB_F) dv/top/vdf_tb_dpi.cpp $(MODEL_C) dv/coverage/vdf_cover.sv \
-	  $(call COVER_EXIT,vdf_tb_exit) --top-module vdf_tb_top -Mdir $(BUILD)/top -o vdf_tb >$(BUILD)/top-tb.log
-	$(call VCOMPILE,top,Vvdf_tb_top)
+	  $(call COVER_EXIT,vdf_tb_exit) --top-module vdf_tb_top -Mdir $(BUILD)/$* -o vdf_tb >$(BUILD)/$*-tb.log
+	$(call VCOMPILE,$*,Vvdf_tb_top)
 
 unpack-tb: $(BUILD)/unpack/Vtb_unpack $(BUILD)/unpack/vectors.txt
 $(BUILD)/unpack/vectors.txt: dv/unit/unpack/gen_unpack_vectors.py | $(BUILD)
@@ -215,8 +215,11 @@ endef
 $(eval $(call unit_tb,mul,$(call COVER_EXIT,tb_mul_exit)))
 $(foreach unit,div elem,$(eval $(call unit_tb,$(unit))))
 
-accuracy: top-tb
-	python3 dv/accuracy/run_accuracy.py --build $(BUILD)/accuracy --tb $(BUILD)/top/vdf_tb
+# The accuracy run has its own build of the top-level testbench without line coverage, which
+# simulates nearly twice as fast and saves far more than the build costs.
+$(BUILD)/top-plain/vdf_tb: COVER_FLAGS = --coverage-user
+accuracy: $(BUILD)/top-plain/vdf_tb
+	python3 dv/accuracy/run_accuracy.py --build $(BUILD)/accuracy --tb $(BUILD)/top-plain/vdf_tb
 
 ctrl-tb: $(BUILD)/ctrl/tb_ctrl
 $(BUILD)/ctrl/tb_ctrl: $(RTL) $(shell cat $(CTRL_TB_F)) $(wildcard dv/ctrl/*.svh) $(COVER_SOURCES) | $(BUILD)

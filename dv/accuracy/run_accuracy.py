@@ -237,7 +237,7 @@ def main():
     parser.add_argument("--seed", type=int, default=7411)
     parser.add_argument("--d64", type=int, default=200000)
     parser.add_argument("--d128", type=int, default=50000)
-    parser.add_argument("--shards", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--shards", type=int, default=len(os.sched_getaffinity(0)) or os.cpu_count() or 4)
     parser.add_argument("--target", type=float, default=99.9, help="correctly rounded percentage")
     args = parser.parse_args()
 
