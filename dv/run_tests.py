@@ -130,7 +130,8 @@ def main():
         results.pop(name, None)
         if os.path.exists(os.path.join(log_dir, name + ".dat")):
             os.remove(os.path.join(log_dir, name + ".dat"))
-    order = sorted(tests, key=lambda test: -times.get(test[0], float("inf")))
+    # without recorded times, the top-level tests go first, because they hold the longest runs
+    order = sorted(tests, key=lambda test: (-times.get(test[0], float("inf")), test[1] != "top-tb"))
     pool = ThreadPoolExecutor(max_workers=job_count())
     futures = {name: pool.submit(run, f"{command} +verilator+coverage+file+{os.path.join(log_dir, name + '.dat')}",
                                  os.path.join(log_dir, name + ".log"), env)
