@@ -371,6 +371,22 @@ module vdf_elem_log
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apply |-> (lead_tens >= 5'd5) == (west_carry || west[4*EST_DIGITS-1-:4] >= 4'd5));
+
+  // the estimate is the sum of the five leading digits and their carry bits, modulo 10^5
+  int lead_sum;
+  int west_plain;
+
+  always_comb begin
+    lead_sum   = 0;
+    west_plain = 0;
+    for (int i = EST_DIGITS - 1; i >= 0; i--) begin
+      lead_sum   = lead_sum * 10 + int'(i_w_lead[4*i+:4]) + int'(i_w_lead_carry[i]);
+      west_plain = west_plain * 10 + int'(west[4*i+:4]);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      west_plain == lead_sum || west_plain == lead_sum - 100000);
 `endif
 
 endmodule
