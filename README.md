@@ -55,7 +55,7 @@ CI runs `.ci/run`, which calls `make lint elab test coverage formal formal-sim m
 
 The reference model in `dv/model` is C code with its own arbitrary-precision decimal arithmetic, written from the interface manual and called over DPI. `dv/top` holds the top-level testbench, with a core model that dispatches on both lanes, returns load data out of order, applies store backpressure, commits, traps, flushes and resets in mid-traffic, and a scoreboard that checks every report, register write, store and status-register value against the model. For exp, ln, log10 and 10^x it accepts exactly the three results the interface manual allows (the operation's direction, toward negative and toward positive infinity, each with its own flags). Bound assertions check that every accepted tag completes once or is flushed, that registers and flags change only at commit, and that every result written is canonical. `dv/ctrl` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the design-review cases. vdf_unpack, vdf_round, vdf_mul, vdf_div and vdf_elem have unit testbenches in `dv/unit`, whose expected values come from Python's decimal module and Python integers. `dv/unit/elem/elem_model.py` is a bit-accurate model of the elementary datapath, used to check its error bounds and never as a source of expected values.
 
-The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and `top_elem_worst` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over every alignment. Both fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem, and so do assertions in vdf_elem and vdf_top in every test that runs it.
+The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and `top_elem_worst` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over every alignment. Both fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem, and so do assertions in vdf_elem and vdf_top in every test that runs it. `top_stress` runs one random stream of every operation class on both lanes, with random bit patterns as operands, dependent chains across classes and formats, flushes timed to land inside divides and elementary operations, trap enables, store backpressure and resets in mid-traffic, and fails unless every class commits and flushes remove operations inside both units.
 
 `make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
 
@@ -119,20 +119,20 @@ The run fails when a result is not faithful, when an exact or special result dif
 | vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
 | vdf_mul | 111,173 | 14,473 | 305 | 37 | 911 | 37 |
 | vdf_div | 33,746 | 3,791 | 89 | 47 | 89 | 47 |
-| vdf_elem | 122,156 | 13,472 | 283 | 47 | 283 | 47 |
+| vdf_elem | 104,404 | 11,445 | 424 | 47 | 424 | 47 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
 | vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
 | vdf_retire | 83,675 | 9,663 | 99 | 50 | 419 | 50 |
 | vdf_lsq | 32,579 | 3,875 | 112 | 52 | 882 | 52 |
 | vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 491,437 | 59,402 | | | 89 | 37 |
+| whole block | 473,685 | 57,375 | | | 89 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 89 | 0 | 74 | 0 |
 | BC | 1,152 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs, with vdf_elem synthesized again on commit b4e2271 (`make synth-vdf_elem`), which resets its operation word, and the joined netlists timed again. The other units are the same on both commits. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is the logarithm accumulator (+283 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 122,156 cells after its area cuts and the booked passes, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 37,802 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
+These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs, with vdf_elem synthesized again on commit 585b2ec (`make synth-vdf_elem`), after the reset of its operation word and its second area cut, and the joined netlists timed again. The other units are the same on both commits, and later commits change only assertions of vdf_elem_log. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is its exponent scale register (+424 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 104,404 cells after its area cuts and the booked passes, below vdf_mul in cells and area, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 55,554 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
 
 ## Layout
 
@@ -185,7 +185,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` was last measured to the end on an earlier tree, on 8 cores under load, at about 42 minutes without `make accuracy`. On 2 cores it has not been measured to the end, and its mutants took 24 to 40 minutes on 8 cores.
-- `make test`, `make coverage` and `make accuracy` run the coverage-instrumented testbenches, compiled at -O1, and the mutant builds rely on ccache for their speed.
+- `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
+- The core model of the top-level testbench holds an operation that reads an elementary result until that result commits, because the model cannot predict which of the three allowed results the unit gives. No top-level test therefore forwards an elementary result through the bypass to a dependent operation.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal. No test in `dv/tests.txt` runs the bit-accurate model of vdf_elem.
 - slang, eqy and sby have no Debian package, so `.ci/run` stops on a machine without them.
