@@ -97,7 +97,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
-| RTL line and branch coverage over every test, counted from the first release of reset, after 40 listed exclusions (225 lines and 52 branch arms) | 90%, 90% | 100% (2,724 of 2,724), 100% (1,283 of 1,283) | `make coverage` |
+| RTL line and branch coverage over every test, counted from the first release of reset, after 52 listed exclusions (1,322 lines and 1,130 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,769 of 2,769), 100% (1,320 of 1,320) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
@@ -105,7 +105,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 10,687 issues in vdf_issue, no assertion failed | `make formal-sim` |
 | whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 462 s | `make gate` (netlists of commit b4e2271) |
-| mutants (deliberate test bugs), 57 rows over every unit, each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 53 caught by their tests, 3 proved equivalent with eqy (M19, M66, M68), 1 waived (M56); M66 was proved after the `.ci/run` below, in which it survived its test | `make mutants` |
+| mutants (deliberate test bugs), 62 rows over every unit, each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 58 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71) | `make mutants` |
 
 ### Synthesis
 
@@ -172,12 +172,12 @@ The cells include the tap cells and the buffers of timing repair. vdf_add and vd
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has laid out only six of its partitions and vdf_elem is not yet cut into layout partitions.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out every partition and `make gate` fails on the netlist of the current vdf_elem.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
 - `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane and vdf_glue, each routed with no DRC violation and no negative slack at either corner. The layouts of vdf_div and vdf_unpack_convert (commit 360325d) were stopped by the out-of-memory killer in detailed routing, after 40 minutes of it, while synthesis, test and other layout jobs ran beside them. After global routing vdf_div showed -9 ps of setup slack at WC (-40 ps total, before detailed routing and its repair) and vdf_unpack_convert none. vdf_issue, vdf_lsq, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice and vdf_retire_glue have not been laid out; their best figures are the synthesis slacks of the tables above, each met at both corners.
-- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone.
+- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, so those slots stay unused until they pass. No result is affected. The booked pair of a flushed divide or elementary result is released.
 - A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes, which also go unused when the argument needs fewer passes.
@@ -185,8 +185,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
+- `make gate` fails on the netlists with vdf_elem of commit 585b2ec, after its second area cut. The decimal64 exp of 1E-15 in vector 17 writes a result whose store carries X in every data bit, so the run stops there, before its flush and traps. The same test passes on the RTL started from X (`GATE_FLAGS="--only rtl"`), and it passed on the netlists of commit b4e2271, whose other units are the same, so the X arises in the vdf_elem netlist. Its source is not yet found, so it is not known whether it is only the pessimism of X in simulation or a register read before it is written.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` was last measured to the end on an earlier tree, on 8 cores under load, at about 42 minutes without `make accuracy`. On 2 cores it has not been measured to the end, and its mutants took 24 to 40 minutes on 8 cores.
+- `.ci/run` takes 1,299 s (21.7 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit 425dde0 with layout jobs running beside it (load average 5 to 15): lint 23 s, elab 30 s, test 305 s, coverage 4 s, formal 57 s, formal-sim 12 s, mutants 384 s and accuracy 484 s. Restricted to 2 cores (`taskset`), on commit f2bf189, whose tree lacks only `top_stress` (32 s on one core), the vdf_elem area cut and six mutant rows, it took 3,016 s (50.3 minutes): lint 29 s, elab 35 s, test 677 s, coverage 4 s, formal 98 s, formal-sim 28 s, mutants 1,010 s and accuracy 1,135 s. That is inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The core model of the top-level testbench holds an operation that reads an elementary result until that result commits, because the model cannot predict which of the three allowed results the unit gives. No top-level test therefore forwards an elementary result through the bypass to a dependent operation.
