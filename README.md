@@ -155,7 +155,7 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 | vdf_elem_glue | 1 | 9,499 | 568 | 46 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-The vdf_elem partitions were measured on commit fde7c9e, and this tree differs from it only in the reset of the operation word, which lies in vdf_elem_glue. The other partitions are whole units, with the cells of the synthesis table. Six partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, and vdf_hold and vdf_cvt on commit c217bde, and their sources are unchanged since then. vdf_unpack_lane ran on commit 360325d, whose vdf_unpack_lane is that of this tree, and vdf_glue on commit 295499f, whose vdf_top is that of this tree.
+The vdf_elem partitions were measured on commit fde7c9e, and this tree differs from it only in the reset of the operation word, which lies in vdf_elem_glue. The other partitions are whole units, with the cells of the synthesis table. Nine partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, and vdf_hold and vdf_cvt on commit c217bde, and their sources are unchanged since then. vdf_unpack_lane ran on commit 360325d, whose vdf_unpack_lane is that of this tree, and vdf_glue on commit 295499f, whose vdf_top is that of this tree. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions are those of this tree.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -167,8 +167,9 @@ The vdf_elem partitions were measured on commit fde7c9e, and this tree differs f
 | vdf_glue | 295499f | 3,719 | 272 | 3% | 490 | 328 | 744 | 295 | 0 at both corners | 0 | 0 |
 | vdf_issue | b21b7ed | 13,532 | 1,666 | 56% | 310 | 22 | 702 | 31 | 0 at both corners | 0 | 0 |
 | vdf_unpack_glue | b21b7ed | 5,514 | 510 | 6% | 879 | 43 | 960 | 51 | 0 at both corners | 0 | 0 |
+| vdf_div | b21b7ed | 35,744 | 3,940 | 52% | 30 | 35 | 831 | 49 | 0 at both corners | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45. vdf_glue has a fixed die of 100 um, because its 1,855 port bits set its size. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_glue has a fixed die of 100 um, because its 1,855 port bits set its size. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`).
 
 ## Known issues
 
@@ -176,7 +177,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
-- `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane and vdf_glue, each routed with no DRC violation and no negative slack at either corner. The layouts of vdf_div and vdf_unpack_convert (commit 360325d) were stopped by the out-of-memory killer in detailed routing, after 40 minutes of it, while synthesis, test and other layout jobs ran beside them. After global routing vdf_div showed -9 ps of setup slack at WC (-40 ps total, before detailed routing and its repair) and vdf_unpack_convert none. vdf_issue, vdf_lsq, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice and vdf_retire_glue have not been laid out; their best figures are the synthesis slacks of the tables above, each met at both corners.
+- `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane, vdf_glue, vdf_issue, vdf_unpack_glue and vdf_div, each routed with no DRC violation and no negative slack at either corner. vdf_lsq, vdf_unpack_convert, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue and the five vdf_elem partitions have not been laid out, because a partition of 10,000 to 35,000 cells takes one to four hours here and at most two can run at once. Their best figures are the synthesis slacks of the tables above, each met at both corners. An earlier layout of vdf_unpack_convert (commit 360325d) was stopped by the out-of-memory killer in detailed routing, with no negative slack after global routing.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, so those slots stay unused until they pass. No result is affected. The booked pair of a flushed divide or elementary result is released.
