@@ -84,8 +84,18 @@ module vdf_elem_prod
   assign digit_magnitude = i_digit[4] ? 4'(-i_digit) : 4'(i_digit);
   assign repeat_step = i_index == INDEX_W'(1);
 
+  // Reset although no step reads them before the first load, because the netlist folds the hold
+  // of E into the step logic, where unloaded flops leave E unknown in a simulation started from X.
   always_ff @(posedge i_clk) begin
-    if (i_step) begin
+    if (!i_rst_n) begin
+      e_index_r <= '0;
+      e_big_r <= 1'b0;
+      e_one_r <= 1'b0;
+      e_two_r <= 1'b0;
+      e_small_neg_r <= 1'b0;
+      e_magnitude_r <= '0;
+      e_negative_r <= 1'b0;
+    end else if (i_step) begin
       e_index_r <= repeat_step ? INDEX_W'(2) : i_index;
       e_big_r <= digit_magnitude >= 4'd3;
       e_one_r <= digit_magnitude == 4'd1 || digit_magnitude == 4'd4;
