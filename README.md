@@ -97,14 +97,14 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
-| RTL line and branch coverage over every test, counted from the first release of reset, after 52 listed exclusions (1,322 lines and 1,130 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,769 of 2,769), 100% (1,320 of 1,320) | `make coverage` |
+| RTL line and branch coverage over every test, counted from the first release of reset, after 52 listed exclusions (1,322 lines and 1,130 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,777 of 2,777), 100% (1,321 of 1,321) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
 | issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 10,687 issues in vdf_issue, no assertion failed | `make formal-sim` |
-| whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 462 s | `make gate` (netlists of commit b4e2271) |
+| whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 248 s | `make gate` (netlists of commit 47c2d8a) |
 | mutants (deliberate test bugs), 62 rows over every unit, each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 58 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71) | `make mutants` |
 
 ### Synthesis
@@ -119,20 +119,20 @@ The run fails when a result is not faithful, when an exact or special result dif
 | vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
 | vdf_mul | 111,173 | 14,473 | 305 | 37 | 911 | 37 |
 | vdf_div | 33,746 | 3,791 | 89 | 47 | 89 | 47 |
-| vdf_elem | 104,404 | 11,445 | 424 | 47 | 424 | 47 |
+| vdf_elem | 102,622 | 11,238 | 424 | 47 | 424 | 47 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
 | vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
 | vdf_retire | 83,675 | 9,663 | 99 | 50 | 419 | 50 |
 | vdf_lsq | 32,579 | 3,875 | 112 | 52 | 882 | 52 |
 | vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 473,685 | 57,375 | | | 89 | 37 |
+| whole block | 471,903 | 57,168 | | | 89 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 89 | 0 | 74 | 0 |
 | BC | 1,152 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs, with vdf_elem synthesized again on commit 585b2ec (`make synth-vdf_elem`), after the reset of its operation word and its second area cut, and the joined netlists timed again. The other units are the same on both commits, and later commits change only assertions of vdf_elem_log. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is its exponent scale register (+424 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 104,404 cells after its area cuts and the booked passes, below vdf_mul in cells and area, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 55,554 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
+These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs, with vdf_elem synthesized again on commit 47c2d8a (`make synth-vdf_elem`), after the reset of its operation word and step registers and its second area cut, and the joined netlists timed again. The other units are the same on both commits. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is its exponent scale register (+424 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 102,622 cells after its area cuts and the booked passes, below vdf_mul in cells and area, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 57,336 cells. vdf_elem's cells and area by sub-module and table, before and after, are in the microarchitecture manual.
 
 ## Layout
 
@@ -173,7 +173,7 @@ The cells include the tap cells and the buffers of timing repair. vdf_add and vd
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out every partition and `make gate` fails on the netlist of the current vdf_elem.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out every partition.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (22, 40) is not the worst case with at most p quotient digits. A remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1) takes 23 and 41 cycles, within the figure, which only the unit testbench of vdf_div has run.
@@ -186,8 +186,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
-- `make gate` fails on the netlists with vdf_elem of commit 585b2ec, after its second area cut. The decimal64 exp of 1E-15 in vector 17 writes a result whose store carries X in every data bit, so the run stops there, before its flush and traps. The same test passes on the RTL started from X (`GATE_FLAGS="--only rtl"`), and it passed on the netlists of commit b4e2271, whose other units are the same, so the X arises in the vdf_elem netlist. Its source is not yet found, so it is not known whether it is only the pessimism of X in simulation or a register read before it is written.
-- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
+- The step registers of vdf_elem_prod and the operation word of vdf_elem are reset only for the gate-level check. Synthesis folds the hold of registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load.- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` takes 1,299 s (21.7 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit 425dde0 with layout jobs running beside it (load average 5 to 15): lint 23 s, elab 30 s, test 305 s, coverage 4 s, formal 57 s, formal-sim 12 s, mutants 384 s and accuracy 484 s. Restricted to 2 cores (`taskset`), on commit f2bf189, whose tree lacks only `top_stress` (32 s on one core), the vdf_elem area cut and six mutant rows, it took 3,016 s (50.3 minutes): lint 29 s, elab 35 s, test 677 s, coverage 4 s, formal 98 s, formal-sim 28 s, mutants 1,010 s and accuracy 1,135 s. That is inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
