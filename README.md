@@ -186,7 +186,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
-- The step registers of vdf_elem_prod and the operation word of vdf_elem are reset only for the gate-level check. Synthesis folds the hold of registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load.- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
+- The step registers of vdf_elem_prod and the operation word of vdf_elem are reset only for the gate-level check. Synthesis folds the hold of registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load. Other registers without reset could hide the same effect on paths that the gate-level test does not reach.
+- `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` takes 1,299 s (21.7 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit 425dde0 with layout jobs running beside it (load average 5 to 15): lint 23 s, elab 30 s, test 305 s, coverage 4 s, formal 57 s, formal-sim 12 s, mutants 384 s and accuracy 484 s. Restricted to 2 cores (`taskset`), on commit f2bf189, whose tree lacks only `top_stress` (32 s on one core), the vdf_elem area cut and six mutant rows, it took 3,016 s (50.3 minutes): lint 29 s, elab 35 s, test 677 s, coverage 4 s, formal 98 s, formal-sim 28 s, mutants 1,010 s and accuracy 1,135 s. That is inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
