@@ -193,7 +193,7 @@ Ports
      - 4
      - its cause
 
-Every output is driven from a register. The ready and valid outputs are also gated by ``i_rst_n``, so that they are low in every reset cycle and the first transfer can happen in the first cycle after reset, and ``o_opc_int`` is cleared by one gate for operations without an integer result.
+Every output is driven from a register. The ready and valid outputs are also gated by ``i_rst_n``, and ``o_opc_int`` is cleared by one gate for operations without an integer result.
 
 Formats and rounding directions
 -------------------------------
@@ -346,7 +346,7 @@ Operations
      - ``i_op_int``
      - new status register, written at commit
 
-Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation: it traps with cause 7 and writes nothing.
+Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation, which traps with cause 7 and writes nothing.
 
 Arithmetic follows IEEE 754-2008 with the following choices.
 
@@ -497,7 +497,7 @@ Ordering rules
    * - Both lanes dispatch in one cycle
      - both are accepted, in the order of their tags
    * - The younger lane offered while the older lane is not ready
-     - not allowed: the core asserts the younger valid only when the older lane's ready is high in that cycle
+     - not allowed, because the younger could then be accepted first. The core asserts the younger valid only in a cycle in which the older lane's ready is high.
    * - Dispatch in the flush cycle
      - the operation is accepted and then removed if its tag is younger than the flush tag
    * - Commit in the flush cycle
