@@ -475,6 +475,13 @@ The core commits up to two tags per cycle in program order, lane 0 the older. La
 * A load commit writes its data to its register.
 * A store commit reads its register and queues the data for the load-store unit. Committed stores leave on ``o_st_*`` in commit order, at most one per cycle, under ``i_st_ready``.
 
+Flow control
+------------
+
+Operations wait for issue in an issue queue of 8 entries, and ``o_op_ready`` is high when it has a free entry and low when it is full. They issue one per cycle in program order, and each holds a completion-buffer entry from its issue to its commit. The completion buffer has ``CB_ENTRIES`` entries, a parameter of ``vdf_top`` that must be a power of two from 2 to 16. It is 16 by default, which the throughput below assumes. While the completion buffer is full, no operation issues and the issue queue fills behind it.
+
+A load or store holds an entry of the 16-entry load-store queue from its dispatch, and ``o_mem_ready`` is high when an entry is free and low when all 16 are held. A load gives its entry back at its commit, and a store when the load-store unit takes its data. Entries are given back from the oldest, and a load committed behind a store that waits for ``i_st_ready`` holds its entry until that store has left.
+
 Flush
 -----
 
