@@ -8,7 +8,7 @@ The unit has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst
 Tags and order
 --------------
 
-The core assigns 7-bit tags in program order modulo 128 and keeps fewer than 64 in flight. Tag ``a`` is older than tag ``b`` when bit 6 of ``a - b`` (modulo 128) is set. Every rule below that says older or younger uses this comparison.
+The core assigns 7-bit tags in program order modulo 128 and keeps fewer than 64 in flight. A tag is in flight from its dispatch until its commit, and a store's tag until the load-store unit takes its data. Tag ``a`` is older than tag ``b`` when bit 6 of ``a - b`` (modulo 128) is set. Every rule below that says older or younger uses this comparison.
 
 Ports
 -----
@@ -457,7 +457,7 @@ Status register and traps
    * - 7
      - illegal operation
 
-When a result completes, its flags are checked against the trap enables. An illegal operation or a data exception traps whatever the enables. When several causes apply, the first of them in the order 7, 6, 1, 2, 3, 4, 5 is reported. The completion report carries the trap and cause. When a trapping operation is committed, the unit writes neither its destination nor its flags, records its cause and tag in the status register, and raises ``o_trap_valid`` with the tag and cause in the next cycle.
+When a result completes, its flags are checked against the trap enables. An illegal operation or a data exception traps whatever the enables. When several causes apply, the first of them in the order 7, 6, 1, 2, 3, 4, 5 is reported. The completion report carries the trap and cause. When a trapping operation is committed, the unit writes neither its destination nor its flags, records its cause and tag in the status register, and raises ``o_trap_valid`` with the tag and cause in the next cycle. The core must then flush with the tag of the trapping operation before it commits anything younger, because younger operations can have read its result.
 
 A status read returns the status register as it is once every older operation has committed. A status write replaces the status register at its commit. No operation issues while a status write is in flight, so every operation sees the architectural rounding direction and trap enables. A C header, ``include/vdf_regs.h``, gives these fields for software.
 
@@ -469,11 +469,13 @@ Every accepted operation reports exactly once on the operation completion lane u
 Commit
 ------
 
-The core commits up to two tags per cycle in program order, lane 0 the older. Lane 1 is used only together with lane 0. Each committed tag must be the oldest uncommitted operation, load or store, and must have completed. A trapping operation is committed with nothing younger in the same cycle.
+The core commits up to two tags per cycle in program order, lane 0 the older. Lane 1 is used only together with lane 0. Each committed tag must be the oldest uncommitted operation, load or store. An operation or load can be committed from the cycle after its report, and a store from the cycle after its dispatch. A trapping operation is committed with nothing younger in the same cycle.
 
 * An operation commit writes its destination, ORs its flags into the status register, or for a status write replaces the status register.
 * A load commit writes its data to its register.
-* A store commit reads its register and queues the data for the load-store unit. Committed stores leave on ``o_st_*`` in commit order, at most one per cycle, under ``i_st_ready``.
+* A store commit reads its register and queues the data for the load-store unit. Committed stores leave on ``o_st_*`` in commit order, at most one per cycle, under ``i_st_ready``. An offered store keeps its tag, width and data on the port until it is taken.
+
+An operation reads each source register, and a store its register, with the value of the youngest older operation or load that writes it, committed or not. Any number of writers of one register can be in flight.
 
 Flow control
 ------------
@@ -485,7 +487,7 @@ A load or store holds an entry of the 16-entry load-store queue from its dispatc
 Flush
 -----
 
-A flush removes every operation, load and store younger than the flush tag, wherever it is, and cancels its report. Committed stores are never removed. The core sends no load data for a flushed load.
+A flush removes every operation, load and store younger than the flush tag, wherever it is, and cancels its report. Committed stores are never removed. After the flush cycle the core sends no load data for a flushed load, because its tag can be given out again.
 
 Ordering rules
 --------------
@@ -497,33 +499,39 @@ Ordering rules
      - Outcome
    * - Both commit lanes write one register
      - lane 1 (the younger) wins
-   * - A store in lane 1 and a writer of its register in lane 0
+   * - A store in lane 1 and an operation or load in lane 0 that writes its register
      - the store takes lane 0's new value
-   * - A store in lane 0 and a writer of its register in lane 1
+   * - A store in lane 0 and an operation or load in lane 1 that writes its register
      - the store takes the value before the cycle
+   * - A trapping operation in lane 0 and a commit in lane 1
+     - not allowed, so the unit ignores lane 1 and a simulation assertion fails
    * - Both lanes dispatch in one cycle
      - both are accepted, in the order of their tags
    * - The younger lane offered while the older lane is not ready
      - not allowed, because the younger could then be accepted first. The core asserts the younger valid only in a cycle in which the older lane's ready is high.
    * - Dispatch in the flush cycle
-     - the operation is accepted and then removed if its tag is younger than the flush tag
+     - the operation, load or store is accepted and then removed if its tag is younger than the flush tag
    * - Commit in the flush cycle
      - performed, and committed tags must not be younger than the flush tag
    * - Completion report in the flush cycle for a flushed tag
      - void, and the core ignores it
    * - Result written in the flush cycle into a removed entry
      - discarded
+   * - Load data in the flush cycle for a load that the flush removes
+     - dropped, and the load does not report
+   * - Load data in the cycle in which its load is dispatched
+     - dropped, because a load waits for its data only from the next cycle
    * - Load data for a tag with no waiting load
      - dropped
-   * - Commit of a tag that is not the oldest uncommitted or has not completed
-     - not allowed, so the unit ignores it and a simulation assertion fails
-   * - A status operation behind operations in flight
-     - it waits until every older operation has committed
+   * - Commit of a tag that is not the oldest uncommitted, or earlier than the cycle after its report or dispatch
+     - not allowed, and the outcome is undefined
+   * - A status read or write behind operations in flight
+     - it issues only after every older operation has committed
 
 Reset
 -----
 
-Reset clears the issue queue, the pipes, the completion buffer, the load and store queue, and the status register (roundTiesToEven, traps disabled, flags clear). The register file is not reset, and its contents after reset are undefined. While ``i_rst_n`` is low no port accepts a transfer and every ready and valid output is low. An operation, load or store can be accepted in the first cycle after reset.
+Reset clears the issue queue, the pipes, the completion buffer, the load and store queue, and the status register (roundTiesToEven, traps disabled, flags clear). The register file is not reset, and its contents after reset are undefined. While ``i_rst_n`` is low no port accepts a transfer and every ready and valid output is low. Commits, flushes and load data in a reset cycle are ignored. One reset cycle is enough, and an operation, load or store can be accepted in the first cycle after reset.
 
 Latency
 -------
