@@ -193,7 +193,7 @@ Ports
      - 4
      - its cause
 
-Every output is driven from a register. The ready and valid outputs are also gated by ``i_rst_n``, and ``o_opc_int`` is cleared by one gate for operations without an integer result.
+Every output is driven from a register. The ready and valid outputs are also gated by ``i_rst_n``, and ``o_opc_int`` is cleared by one gate for operations without an integer result. The other outputs of a lane carry a value only in a cycle in which its valid output is high, and are undefined in every other cycle, from reset on.
 
 Formats and rounding directions
 -------------------------------
