@@ -188,6 +188,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
+- A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused, which can delay a multiply by up to five cycles, and no result is affected.
 - A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes, which also go unused when the argument needs fewer passes.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves, because the LSQ allocates entries at its tail in program order and counts them from its head, which stays on the oldest entry that has not left.
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
@@ -198,6 +199,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - `.ci/run` takes 1,500 s (25.0 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit 9be4032 with three layout jobs running beside it (load average 9 to 19): lint 26 s, elab 36 s, test 480 s, coverage 8 s, formal 111 s, formal-sim 18 s, mutants 407 s and accuracy 414 s. Restricted to 2 cores (`taskset`), `make test` alone took 745 s in a fresh clone with an empty HOME on commit 74d3368, whose tests are those of commit 9be4032 less `top_elem_forward` and the new remainder and elementary-bound checks, with two layout jobs beside it (load average 9 to 13). Its two cores were busy 97% of that time, so the remaining cost is the compile and simulation of the top-level testbench. The whole of `.ci/run` on 2 cores was last measured on commit f2bf189, at 3,016 s (50.3 minutes): lint 29 s, elab 35 s, test 677 s, coverage 4 s, formal 98 s, formal-sim 28 s, mutants 1,010 s and accuracy 1,135 s. That is inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
+- The top-level testbench accepts the status register before a trap for one cycle after `o_trap_valid`, and a status change in the cycle after the trap report, although the unit records the trap cause and tag at the commit edge. A status update one cycle late at a trap would pass these checks.
 - The top-level testbench sees the value of an elementary result only in its register write at commit, because the report carries no value and the unit may give any of three results. The reports of operations that read such a result are therefore checked at that commit, not when they arrive.
 - The reference model's check shares its DPD table source with the model (both from the standard), and tininess of exact results is checked through Python's Subnormal signal. The bit-accurate model of vdf_elem runs in `make elem-model` and in no test of `dv/tests.txt`, because it checks the error bounds of the datapath design rather than the RTL, whose results `make test` and `make accuracy` compare with the reference model.
 - slang, eqy, sby, bitwuzla and yices-smt2 have no Debian package, so `.ci/run` stops on a machine without them.
