@@ -13,7 +13,7 @@ module vdf_elem
     /* verilator lint_off UNUSEDSIGNAL */
     input  upk_t i_upk,
     /* verilator lint_on UNUSEDSIGNAL */
-    // late result, announced ELEM_LEAD cycles ahead and entering vdf_round after the grant
+    // late result
     output logic o_announce,
     output logic o_req,
     output logic o_req_d128,
@@ -116,7 +116,7 @@ module vdf_elem
   assign func_log = ctl_r.op == OP_LN;
   assign func_log10 = ctl_r.op == OP_LOG10;
 
-  // arrival: leading zeros and normalization, which leaves a NaN payload in place
+  // arrival normalization leaves a NaN payload in place
   logic accept;
   logic [LZ_W-1:0] arrival_lz;
   logic [LZ_W-1:0] arrival_shift;
@@ -146,7 +146,7 @@ module vdf_elem
     end
   end
 
-  // argument classes, special results and the logarithm first factor
+  // special results and first factor
   rnd_t special;
   logic special_hit;
   logic exp_near;
@@ -207,9 +207,7 @@ module vdf_elem
   assign product_due   = i_pass_valid && in_flight_r[IN_FLIGHT-1];
   assign product_taken = product_due && !flush_hit;
 
-  // Exponent estimate k = floor(|x| / ln 10), plus one for x > 0, from the six leading digits of
-  // x and six digits of 1/ln 10. The decode cycle sums the columns of the partial products and
-  // folds them twice into sum digits and carry bits, and the next cycle resolves them.
+  // exponent estimate k
   logic [4*K_COLUMNS-1:0] k_sum_nxt;
   logic [4*K_COLUMNS-1:0] k_carry_nxt;
   logic [4*K_COLUMNS-1:0] k_sum_r;
@@ -321,8 +319,7 @@ module vdf_elem
   logic [B_BITS-1:0] log_magnitude;
   logic log_negative;
 
-  // Placement of the next W operand, set up a cycle ahead: x at the accept, the first pass
-  // or m - 1 at the pass load, and each further pass when the product before it is taken.
+  // next W placement
   elem_shift_t w_shift_r;
   logic w_negate_r;
   logic w_norm_r;
@@ -331,7 +328,7 @@ module vdf_elem
   logic w_norm_nxt;
   logic w_place_load;
 
-  // placement into B: x near one, set at the accept, and the high or low pass of k ln10
+  // x near one is placed into B at the accept, and k ln10 by its high or low pass
   logic [4:0] x_shift_r;
   logic product_low_r;
   logic b_negate_r;
@@ -431,8 +428,7 @@ module vdf_elem
         if (product_taken && return_ptr_r + 1'b1 == pass_count_r) state_nxt = ST_FIRST;
       end
 
-      // The first cycle adds the start terms, which come from registers of the decode cycle.
-      // Without a first-factor pass the scaled m - 1 is placed into W in that cycle.
+      // logarithm start
       ST_LWAIT: begin
         log_init = log_start_r;
         if (log_start_r && c1_one_r) begin
@@ -520,7 +516,7 @@ module vdf_elem
     end
   end
 
-  // remainder W, digit selection and rows
+  // remainder, digits and rows
   elem_r_w_t w_sum;
   logic [WD-1:0] w_carry;
   logic signed [4:0] iter_digit;
@@ -550,7 +546,7 @@ module vdf_elem
       .o_first_e     (first_e)
   );
 
-  // product E and the final correction
+  // product E and correction
   elem_r_e_t e_value;
 
   vdf_elem_prod #(
@@ -614,8 +610,7 @@ module vdf_elem
       .o_negative    (log_negative)
   );
 
-  // The operands of a pass follow from the function and its place in the list. The logarithm
-  // list starts at the first factor, or at k ln10 when c1 is one.
+  // pass operands
   logic [SLOT_W-1:0] pass_slot;
   elem_pass_const_e pass_a;
   mul_b_t pass_b;
@@ -691,8 +686,7 @@ module vdf_elem
     end
   end
 
-  // final step and result record, with the special records of the decode cycle, whose inputs hold
-  // until the next operation arrives
+  // final step and result record
   rnd_t computed;
   rnd_t record;
 
@@ -726,9 +720,8 @@ module vdf_elem
     record.kind = KIND_DEC;
   end
 
-  // The announcement leaves ELEM_LEAD cycles before the request, from the digit step that lies
-  // ANNOUNCE_STEPS before the last. A logarithm whose products are still due may drain after its
-  // last step, so it is not announced and takes the late path.
+  // a logarithm whose products are still due may drain after its last step, so it is not
+  // announced and takes the late path
   logic announce_r;
   logic announce_nxt;
 
@@ -768,8 +761,8 @@ module vdf_elem
   assign o_pass = pass_r;
 
 `ifndef SYNTHESIS
-  // Cycles from i_valid, without those spent on a refused request. A testbench that withholds
-  // grants is answerable for those cycles, and vdf_top checks the full count against the bound.
+  // cycles spent on a refused request are not counted, and vdf_top checks the full count
+  // against the bound
   int unsigned own_cycles_r;
   int unsigned since_valid_r;
   logic withheld;
@@ -800,21 +793,20 @@ module vdf_elem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> own_cycles_r <= (ctl_r.d128 ? ELEM_LAT_D128 : ELEM_LAT_D64));
 
-  // one announcement, and the request exactly ELEM_LEAD cycles after it
+  // announcement ahead of the request
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_announce |-> !req_r && announce_line_r == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       announce_line_r[ELEM_LEAD-1] && !flush_hit |-> o_req);
 
-  // While every earlier pass was granted at once, a pass is requested in a cycle that vdf_issue
-  // booked for the function and format.
+  // passes requested in booked cycles
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_borrow_req && !borrow_refused_r |->
       since_valid_r >= ELEM_PASS_FIRST && since_valid_r < ELEM_PASS_FIRST + ELEM_PASS_SLOTS &&
       booked_passes[since_valid_r-ELEM_PASS_FIRST]);
 
-  // the shift of x near one fits its field
+  // x shift fits its field
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc_x |-> int'(x_shift_r) == -(int'(adj_r) + ELEM_R_A_FRAC - DIGITS + 1));
 
@@ -830,7 +822,7 @@ module vdf_elem
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_borrow_grant |-> borrow_req_r);
 
-  // products return exactly where a pass of this operation is due
+  // products return when due
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pass_valid |-> in_flight_r[IN_FLIGHT-1]);
 
@@ -843,11 +835,11 @@ module vdf_elem
       {o_req, o_valid, o_borrow_req, o_pass_valid}
   ));
 
-  // every request and valid output leaves reset low
+  // outputs low out of reset
   assert property (@(posedge i_clk)
       !i_rst_n |=> !o_req && !o_valid && !o_borrow_req && !o_pass_valid);
 
-  // record width: p+2 digits with sticky
+  // a record with sticky set holds p+2 digits
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_rnd.cls == CLS_FINITE && o_rnd.sticky |->
       (o_rnd.d128 ? o_rnd.coef[4*DIGITS+:4] != '0 || o_rnd.coef[4*(DIGITS+1)+:4] != '0 :

@@ -40,7 +40,7 @@ module vdf_elem_arg
     return value;
   endfunction
 
-  // double dabble on the magnitude of a small exponent
+  // small exponent to BCD
   function automatic logic [4*K_DIGITS-1:0] to_bcd(logic [EXP_W-2:0] value);
     logic [4*K_DIGITS-1:0] digits;
     digits = '0;
@@ -75,13 +75,12 @@ module vdf_elem_arg
   assign is_tiny = i_adj <= tiny_adj;
   assign is_power_ten = i_norm == coef_t'(1) << (4 * (DIGITS - 1));
 
-  // Exp of |x| below 10^-20 in decimal128 is taken as 1 + x, summed in the accumulator without
-  // iterating. x^2/2 then stays below a hundredth of the bias of the final step.
+  // exp of |x| below 10^-20 in decimal128 is taken as 1 + x and summed without iterating
   logic is_near_one;
 
   assign is_near_one = i_func_exp && i_d128 && i_adj <= exp_t'(ELEM_R_NEAR_ADJ);
 
-  // integer and fraction of the argument
+  // argument integer and fraction
   logic [4*K_DIGITS-1:0] int_digits;
   coef_t frac_digits;
   logic is_integer;
@@ -172,7 +171,8 @@ module vdf_elem_arg
     end
   end
 
-  // logarithm argument: m in [0.5, 5), x = m 10^k, first factor c1 from the two leading digits
+  // the logarithm argument is split as x = m 10^k with m in [0.5, 5), and c1 is read from the
+  // two leading digits of m
   logic [7:0] log_index;
   logic log_m_above_one;
   exp_t log_k;
@@ -199,7 +199,7 @@ module vdf_elem_arg
   assign log_c1_one = log_c1 == mul_b_t'(1) << (4 * (MUL_B_DIGITS - 1));
   assign log_near   = log_c1_one && log_k == '0 && !i_func_exp && !i_func_exp10;
 
-  // leading zeros of m - 1 above one, leading nines of m below one (one fewer, as a bound)
+  // leading zeros or nines
   always_comb begin
     log_zeros = LZ_W'(DIGITS - 1);
     for (int i = 0; i < DIGITS - 1; i++) begin

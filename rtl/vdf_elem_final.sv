@@ -35,10 +35,8 @@ module vdf_elem_final
 
   assign precision = i_ctl.d128 ? DIGITS : DIGITS_D64;
 
-  // In the directed modes a value within half a unit of digit p+4 of a p-digit number is handed
-  // over as that number with sticky clear and inexact raised, which keeps the result faithful.
-  // Rounding to nearest takes the plain p+2 digits, since the bias would move near-midpoint
-  // values across.
+  // only the directed modes snap, because the bias would move near-midpoint values across when
+  // rounding to nearest
   logic [B_BITS-1:0] final_value;
   int final_lead;
   logic [4*HELD_DIGITS-1:0] held_r;
@@ -55,8 +53,7 @@ module vdf_elem_final
     for (int i = 0; i < B_DIGITS; i++) if (final_value[4*i+:4] != 4'd0) final_lead = i;
   end
 
-  // The value is cut at the bias digit p+5 below the leading digit, which is kept as the lowest
-  // digit, and a zero digit is left on top for the carry of the bias.
+  // cut at the bias digit
   always_ff @(posedge i_clk) begin
     if (i_decode) from_acc_r <= i_from_acc;
     if (i_snap) begin
@@ -75,9 +72,7 @@ module vdf_elem_final
 
   assign emin = i_ctl.d128 ? EMIN_D128 : EMIN_D64;
 
-  // The bias adds one to the window when its digit is 5 or more. A carry into the digit above the
-  // leading one moves the window up by a digit, and the snap window (digits p+1 to p+4) lies at
-  // its bottom with the kept digits above it.
+  // bias and snap window
   logic [4*(HELD_DIGITS-1)-1:0] biased;
   logic [  4*WINDOW_DIGITS-1:0] window;
 
@@ -105,7 +100,7 @@ module vdf_elem_final
     end
   end
 
-  // the control fields are filled in by the parent
+  // control fields from the parent
   always_comb begin
     record = '0;
     record.cls = CLS_FINITE;
@@ -126,7 +121,7 @@ module vdf_elem_final
   assign o_record = record;
 
 `ifndef SYNTHESIS
-  // the bias digit stays inside the value
+  // bias digit inside the value
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_snap |-> final_lead >= precision + ELEM_R_SNAP_DIGITS);
 `endif

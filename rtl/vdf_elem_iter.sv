@@ -56,7 +56,7 @@ module vdf_elem_iter
   elem_r_w_t            w_sum_nxt;
   logic        [WD-1:0] w_carry_nxt;
 
-  // digit selection from the leading digits
+  // digit selection
   logic        [   7:0] first_index;
   logic        [   4:0] lead_tens;
   logic        [   4:0] lead_units;
@@ -65,8 +65,7 @@ module vdf_elem_iter
   logic        [   6:0] lead_value;
   logic signed [   4:0] digit;
 
-  // The first factor is chosen by the integer part of W[1], read from four positions so that the
-  // estimate error stays below 0.0112.
+  // first factor index
   assign first_index = 8'(leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS) >> 8);
 
   // first factor table
@@ -79,13 +78,12 @@ module vdf_elem_iter
       .o_term (first_term)
   );
 
-  // each position as sum digit plus carry bit, 0 to 10, without the carry from below
+  // leading position sums
   assign lead_tens = {1'b0, w_sum_r[4*(WD-1)+:4]} + 5'(w_carry_r[WD-1]);
   assign lead_units = {1'b0, w_sum_r[4*(WD-2)+:4]} + 5'(w_carry_r[WD-2]);
   assign lead_tenths = {1'b0, w_sum_r[4*(WD-3)+:4]} + 5'(w_carry_r[WD-3]);
 
-  // The hundredths are left out of the round-up to shorten the step. The estimate then lies up to
-  // 0.112 below W, which still keeps W - e inside [-0.5, 0.512).
+  // the hundredths are left out of the round-up to shorten the step
   assign round_up = lead_tenths >= 5'd5;
 
   always_comb begin
@@ -94,10 +92,7 @@ module vdf_elem_iter
     digit = lead_value >= 7'd50 ? 5'(lead_value - 7'd100) : 5'(lead_value);
   end
 
-  // log step: W = 10 (W + e) + e W 10^(1-j), the multiple formed digit by digit from the shifted
-  // sum digit plus its carry bit and corrected for the wrap of a negative W
-  // two BCD digits of |e| times a digit value of 0 to 10, as nine's complements for a negative e,
-  // indexed by the raw bits of e so that no adder sits in front of the table
+  // log step product table
   function automatic elem_product_table_t product_table();
     elem_product_table_t table_out;
     table_out = '0;
@@ -123,18 +118,17 @@ module vdf_elem_iter
   elem_r_w_t tens_term;
   elem_r_w_t wrap_term;
 
-  // The wrap is read from the tens position alone, without the ripple of the estimate. With
-  // |W| <= 10.5 that position is at most 1 for an unwrapped sum and at least 8 for a wrapped one.
+  // the wrap is read from the tens position alone, without the ripple of the estimate
   assign log_wrap = lead_tens >= 5'd5;
   assign log_negative = i_log_digit[4];
   assign log_magnitude = log_negative ? 4'(-i_log_digit) : 4'(i_log_digit);
 
-  // W is shifted before the digit arrives, with one digit below for the tens of the multiple
+  // W shifted before the digit
   assign shifted_sum = {w_sum_r, 4'd0} >> (4 * (int'(i_index) - 1));
   assign shifted_carry = {w_carry_r, 1'b0} >> (int'(i_index) - 1);
 
-  // The digit term 10 e sits in the top digit of the units vector, where the units of the shifted
-  // W are always zero. Its carry out leaves the register, so only the digit sum mod 10 is kept.
+  // the carry out of the digit term 10 e leaves the register, so only the digit sum mod 10 is
+  // kept
   always_comb begin
     for (int i = 0; i < WD; i++) begin
       logic [3:0] value;
@@ -151,9 +145,7 @@ module vdf_elem_iter
     end
   end
 
-  // The rows of the step come from the table by the index register alone, so they settle while
-  // the digit is chosen, and the digit only selects one. The term 10 e goes to the tens digit as
-  // -e modulo 10 and the row fraction c is added.
+  // step rows from index register
   elem_r_rows_t row_table;
   logic [ROWS-1:0] row_select;
   elem_r_row_t step_row;
@@ -161,8 +153,7 @@ module vdf_elem_iter
   elem_r_w_t repeat_term;
   logic repeat_step;
 
-  // Index 1 repeats j = 2 without scaling W, with the digit placed at the units and the row c/10,
-  // which takes the remainder of the small first factor table down to |W| < 0.65.
+  // index 1 repeats step 2
   assign repeat_step = i_step && i_index == ITER_INDEX_W'(1);
 
   function automatic logic signed [3:0] row_digit(int row);
@@ -185,9 +176,8 @@ module vdf_elem_iter
     repeat_term[4*(WD-1)+:4] = !digit[4] && digit != '0 ? 4'd9 : 4'd0;
   end
 
-  // Borrowed products come straight from the input of the unit and the argument from its
-  // register. A negated operand takes the nine's complement without the unit, so it lands one
-  // unit of the last W digit low.
+  // a negated operand takes the nine's complement without the unit, so it lands one unit of the
+  // last W digit low
   elem_r_w_t placed;
 
   always_comb begin
@@ -197,8 +187,7 @@ module vdf_elem_iter
     end
   end
 
-  // Next remainder. The loads share one carry-save step, and the logarithm step has its own chain
-  // of three, so that the late product and digit paths pass through one step only.
+  // next remainder
   always_comb begin
     elem_cs_t  held;
     elem_cs_t  shifted;
@@ -251,7 +240,7 @@ module vdf_elem_iter
   assign o_first_e = first_e;
 
 `ifndef SYNTHESIS
-  // every selected digit has a row
+  // each digit has a row
   logic [3:0] digit_magnitude;
 
   assign digit_magnitude = digit[4] ? 4'(-digit) : 4'(digit);
@@ -270,7 +259,7 @@ module vdf_elem_iter
       {i_place, i_add_ten_ln10, i_first, i_step, i_log_step}
   ));
 
-  // every placement lies inside the range of the shifter
+  // placements inside shifter range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_place |-> int'(i_place_shift) >= -ELEM_SHIFT_BIAS &&
       int'(i_place_shift) < (1 << (ELEM_SHIFT_W - 1)) - ELEM_SHIFT_BIAS);

@@ -34,7 +34,7 @@ module vdf_elem_log
     input  logic        [19:0] i_k_digits,
     input  logic               i_k_negative,
 
-    // result
+    // resolve and result
     input  logic      i_resolve,
     input  logic      i_settle,
     output elem_acc_t o_magnitude,
@@ -52,8 +52,7 @@ module vdf_elem_log
   localparam int HALF_STEPS = ELEM_HALF_STEPS;
   localparam int SHADOW_FIRST = 4;
 
-  // table term times 10^-shift in the accumulator frame, floor of a negative term; a shift past
-  // the whole term leaves only the fill
+  // a negative term is floored, and a shift past the whole term leaves only the fill
   function automatic elem_acc_t align(elem_r_t_t term, int shift);
     logic [4*(FILL_DIGITS+T_DIGITS+PAD_DIGITS)-1:0] wide;
     logic [3:0] fill;
@@ -73,7 +72,7 @@ module vdf_elem_log
     for (int h = 0; h < HALF_STEPS; h++) begin
       int count;
       int rest;
-      // West >= (h - 8.5) in units of 10^-3, or the step-2 threshold rounded up to them
+      // threshold in units of 10^-3
       count = first_step ? ceil_tenth(ELEM_R_THR_LOG2[h] - 5) : 1000 * h - 8500;
       rest  = count + 50000;
       for (int i = 0; i < EST_DIGITS; i++) begin
@@ -87,9 +86,7 @@ module vdf_elem_log
   localparam elem_thresholds_t SLOW_THR = select_thresholds(1'b0);
   localparam elem_thresholds_t FIRST_THR = select_thresholds(1'b1);
 
-  // Own copies of the function, the format, the step index and its distance from sigma, so that
-  // the table terms and their shifts start from registers of this module. A run starts at
-  // j0 = sigma + 2.
+  // local copies, so that the table terms and their shifts start from registers of this module
   logic log10_r;
   logic d128_r;
   logic [INDEX_W-1:0] index_r;
@@ -107,7 +104,7 @@ module vdf_elem_log
     end
   end
 
-  // five-digit estimate of W, each position its sum digit and carry bit with the ripple from below
+  // five-digit estimate of W
   elem_est_t west;
   logic west_carry;
 
@@ -121,7 +118,7 @@ module vdf_elem_log
     end
   end
 
-  // slow selection, -round(West) or the step-2 rule
+  // slow selection
   elem_est_t biased_west;
   logic [HALF_STEPS-1:0] above;
   logic signed [4:0] slow_digit;
@@ -139,7 +136,7 @@ module vdf_elem_log
     end
   end
 
-  // fast selection, e_(j+1) = -round(10 (West + e_j)), from the units, tenths and hundredths
+  // fast selection
   logic signed [4:0] digit_r;
   logic signed [4:0] digit_nxt;
   logic [3:0] fast_high;
@@ -172,7 +169,7 @@ module vdf_elem_log
 
   assign o_digit = digit_r;
 
-  // accumulator B = k ln10 - A (or k - A), 5 integer digits
+  // accumulator B
   elem_acc_t acc_sum_r;
   logic [B_DIGITS-1:0] acc_carry_r;
   elem_cs_t acc_nxt;
@@ -187,17 +184,14 @@ module vdf_elem_log
   // otherwise add a unit of B at every step with a negative digit.
   assign cube_in_range = term_shift + 2 * int'(index_r) < SHIFT_LIMIT;
 
-  // A negative result starts one unit of B low, so that the nine's complement of B is its
-  // magnitude. The result is negative when k < 0, or k = 0 and m lies below one.
+  // a negative result starts one unit of B low, so that the nine's complement of B is its
+  // magnitude
   logic result_negative;
 
   assign result_negative = i_k_negative || (i_k_digits == '0 && i_first_index[7:4] >= 4'd5);
 
-  // The products for B are k ln10 in one or two passes, placed with the shift of the high or low
-  // pass, and registered before they are added, without the flush, to keep the late product and
-  // flush inputs out of the accumulator. B is cleared at the next accept. The decode cycle of exp
-  // near one places x, at most 10^-20, 7 to 22 digits down and adds it in the last step, which no
-  // other term uses in that cycle.
+  // products are registered before they are added, and without the flush, to keep the late
+  // product and flush inputs out of the accumulator
   elem_acc_t x_placed;
   elem_acc_t product_high;
   elem_acc_t product_low;
@@ -215,9 +209,7 @@ module vdf_elem_log
     end
   end
 
-  // At most four terms per cycle: a product, a logarithm term, then the quadratic series term, k
-  // or the unit, and the cubic series term or x. The start terms and the digit terms never meet in
-  // one cycle.
+  // four terms per cycle
   elem_acc_t term_product;
   elem_acc_t term_log;
   elem_acc_t term_extra;
@@ -315,7 +307,7 @@ module vdf_elem_log
   assign acc_value.digits  = acc_sum_r;
   assign acc_value.carries = acc_carry_r;
 
-  // magnitude of a negative B, which started one unit low
+  // magnitude of a negative B
   always_comb begin
     for (int i = 0; i < B_DIGITS; i++) negated[4*i+:4] = 4'd9 - resolved_r[4*i+:4];
   end
@@ -338,12 +330,11 @@ module vdf_elem_log
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_x |-> !i_apply && !i_init);
 
-  // The cubic entries overflow their two integer digits from |e| = 6, and the tables hold only
-  // the digits -5 to 5 beyond j = 2.
+  // later digits stay in -5..5
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apply && index_r != INDEX_W'(2) |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
 
-  // the digit stays inside -9..9 without clamping
+  // unclamped digit inside -9..9
   function automatic int west_value(elem_est_t estimate);
     int value;
     value = 0;
@@ -364,7 +355,7 @@ module vdf_elem_log
       i_apply && int'(index_r) >= SHADOW_FIRST |->
       west_next >= -19 * HALF_UNIT && west_next < 19 * HALF_UNIT);
 
-  // the one-digit wrap of the W step agrees with the five-digit estimate
+  // one-digit wrap agrees with estimate
   logic [4:0] lead_tens;
 
   assign lead_tens = {1'b0, i_w_lead[4*EST_DIGITS-1-:4]} + 5'(i_w_lead_carry[EST_DIGITS-1]);
@@ -372,7 +363,7 @@ module vdf_elem_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apply |-> (lead_tens >= 5'd5) == (west_carry || west[4*EST_DIGITS-1-:4] >= 4'd5));
 
-  // the estimate is the sum of the five leading digits and their carry bits, modulo 10^5
+  // estimate from the leading digits
   int lead_sum;
   int west_plain;
 

@@ -26,7 +26,7 @@ module vdf_elem_prod
   localparam int W_BITS = 4 * WD;
   localparam int E_BITS = 4 * ED;
 
-  // remainder left after the last digit, resolved for the final correction
+  // final remainder W
   elem_r_w_t w_resolved;
   elem_r_w_t w_final_r;
 
@@ -34,8 +34,7 @@ module vdf_elem_prod
     if (i_settle) w_final_r <= w_resolved;
   end
 
-  // E + E*L is taken as E + L, which leaves an error of (1-E)*L. The shift is J+1, fixed by the
-  // format.
+  // final correction term
   elem_r_e_t correction;
 
   always_comb begin
@@ -49,10 +48,8 @@ module vdf_elem_prod
         E_BITS'(extended >> (4 * (ELEM_R_ITER_D64 + 1)));
   end
 
-  // Product E, one iteration behind the digit, in carry-save form so that no carry chain sits in
-  // the step. Digits 0 to 43 hold a BCD sum digit and a carry bit. The integer digit T is kept
-  // exact in two's complement, from -1 to 2, because a carry still pending in the lower digits
-  // would otherwise wrap it to 9 and corrupt the multiple.
+  // the integer digit T is kept exact in two's complement, because a carry still pending in
+  // the lower digits would otherwise wrap it to 9 and corrupt the multiple
   localparam int LD = ED - 1;
   localparam int L_BITS = 4 * LD;
 
@@ -77,7 +74,7 @@ module vdf_elem_prod
   elem_r_e_t                 step_sum;
   logic        [     LD-1:0] step_carry;
 
-  // digit decode for the next E step
+  // next E step decode
   logic        [        3:0] digit_magnitude;
   logic                      repeat_step;
 
@@ -108,7 +105,7 @@ module vdf_elem_prod
 
   assign e_top = e_sum_r[4*LD+:4];
 
-  // lower sum digits shifted right by j, with one digit below for the multiples
+  // sum digits shifted by j
   assign e_guard = {e_sum_r[L_BITS-1:0], 4'd0} >> (4 * e_index_r);
   assign e_carry_shifted = e_carry_r >> e_index_r;
 
@@ -128,7 +125,7 @@ module vdf_elem_prod
     end
   end
 
-  // e T 10^(44-j), at most 10 in magnitude
+  // integer digit term
   always_comb begin
     logic [3:0] top_magnitude;
     logic [4:0] product;
@@ -140,8 +137,7 @@ module vdf_elem_prod
     top_neg = product != '0 && (e_negative_r ^ e_top[3]);
   end
 
-  // S + H + e (S + H) 10^-j: six digit vectors summed per digit (at most 50), then the tens
-  // folded into the next digit, which leaves a carry bit. Each negated vector lowers T by one.
+  // E step digit sums
   always_comb begin
     logic big_neg;
     logic small_neg;
@@ -190,7 +186,7 @@ module vdf_elem_prod
                           4'(high_digit[LD-1]) + 4'(top_carry));
   end
 
-  // resolve: S + H + correction to two operands, then one carry chain
+  // correction resolve
   elem_r_e_t resolve_sum;
   logic [ED-1:0] resolve_carry;
   elem_r_e_t e_resolved;
@@ -214,8 +210,7 @@ module vdf_elem_prod
     end
   end
 
-  // One carry chain resolves W after the last digit and E in the correction cycle. Both sums
-  // wrap modulo their register width.
+  // shared resolve carry chain
   elem_cs_t resolve_input;
 
   always_comb begin
@@ -250,11 +245,11 @@ module vdf_elem_prod
   assign o_e = e_sum_r;
 
 `ifndef SYNTHESIS
-  // the exact integer digit of E stays in its range
+  // integer digit T in range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       e_pending_r |=> e_top >= -4'sd1 && e_top <= 4'sd2);
 
-  // E is resolved before it is read
+  // E resolved before read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_correct |=> e_carry_r == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_settle && i_correct));

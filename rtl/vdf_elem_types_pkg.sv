@@ -3,7 +3,7 @@ package vdf_elem_types_pkg;
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
 
-  // accumulator B and the carry-save frame shared by W and B
+  // accumulator B and carry-save frame
   localparam int ELEM_B_DIGITS = ELEM_R_A_FRAC + 5;
   localparam int ELEM_CS_DIGITS = ELEM_B_DIGITS;
 
@@ -27,10 +27,10 @@ package vdf_elem_types_pkg;
   typedef logic [4*ELEM_EST_DIGITS-1:0] elem_est_t;
   typedef elem_est_t [ELEM_HALF_STEPS-1:0] elem_thresholds_t;
 
-  // two BCD digits of |e| times 0 to 10, indexed by the raw bits of e
+  // product table of |e|
   typedef logic [31:0][15:0][7:0] elem_product_table_t;
 
-  // sequencer
+  // sequencer states
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_DECODE,
@@ -56,9 +56,7 @@ package vdf_elem_types_pkg;
     OPERAND_NORM
   } elem_pass_const_e;
 
-  // One carry-save step. The operand is added as its nine's complement when complement is set, and
-  // carry_in fills the free carry slot of the lowest digit. The carry out of the top digit is
-  // dropped, so a narrower register takes the low digits of the result.
+  // carry-save add step
   function automatic elem_cs_t elem_cs_add(elem_cs_t value, elem_acc_t operand, logic complement,
                                            logic carry_in);
     elem_cs_t result;
@@ -79,9 +77,7 @@ package vdf_elem_types_pkg;
     return result;
   endfunction
 
-  // Carry-save value to plain BCD. The carry ripples through the digits one gate per digit, which
-  // fits the cycle of a resolve step in a fraction of the cells of a prefix adder. The carry out of
-  // the top digit is dropped.
+  // carry-save to plain BCD
   function automatic elem_acc_t elem_cs_resolve(elem_cs_t value);
     elem_acc_t result;
     logic ripple;
@@ -103,8 +99,7 @@ package vdf_elem_types_pkg;
     return result;
   endfunction
 
-  // Digit i of the frame takes digit i + shift of the source, for shifts from -48 to 79 digits.
-  // The largest steps come first, so that each level is only as wide as the steps after it reach.
+  // operand placement shifter
   function automatic elem_acc_t elem_place(prod_t source, elem_shift_t shift);
     logic [4*(PROD_DIGITS+ELEM_SHIFT_BIAS)-1:0] level;
     logic [ELEM_SHIFT_W-2:0] amount;
