@@ -12,7 +12,7 @@ module vdf_div
     /* verilator lint_off UNUSEDSIGNAL */
     input  upk_t i_upk,
     /* verilator lint_on UNUSEDSIGNAL */
-    // late result, entering vdf_round in the cycle after the grant
+    // late result
     output logic o_req,
     output logic o_req_d128,
     input  logic i_grant,
@@ -41,7 +41,7 @@ module vdf_div
     return count;
   endfunction
 
-  // integer square root of the four leading digits, a bank of constant compares
+  // four-digit integer square root
   function automatic logic [ROOT_W-1:0] small_root(logic [ROOT_TOP_W-1:0] value);
     logic [ROOT_W-1:0] root;
     root = ROOT_W'(ROOT_MIN);
@@ -67,7 +67,7 @@ module vdf_div
     return value >> (4 * digits);
   endfunction
 
-  // twice the partial root, moved one digit down into the residual frame
+  // twice the partial root
   function automatic work_t root_base(frame_t root);
     // the lowest Q digit is never written by a square root
     /* verilator lint_off UNUSEDSIGNAL */
@@ -132,7 +132,7 @@ module vdf_div
   assign nan_from_b = !a_snan && (b_snan || !a_nan);
   assign exp_min = $signed(a.exp) < $signed(b.exp) ? a.exp : b.exp;
 
-  // results known from the classes alone
+  // results from the classes alone
   logic   known;
   logic   invalid;
   cls_e   known_cls;
@@ -213,7 +213,7 @@ module vdf_div
     end
   end
 
-  // operand registers, with the coefficients held in the residual and base registers
+  // operand registers
   exp_t            a_exp_r;
   logic [LZ_W-1:0] a_lz_r;
   exp_t            b_exp_r;
@@ -245,7 +245,7 @@ module vdf_div
   logic                         rem_negative_r;
   logic                         rem_odd_r;
 
-  // result fields, with the coefficient register holding Q during the recurrence
+  // result fields
   cls_e                         res_cls_r;
   logic                         res_sign_r;
   rcoef_t                       res_coef_r;
@@ -265,7 +265,7 @@ module vdf_div
   assign shift_digits = state_r == ST_IDLE ? lead_zeros(b.coef) : a_lz_r;
   assign shift_out = shift_in << (4 * shift_digits);
 
-  // normalization
+  // operand normalization
   wide_exp_t x_lead_exp;
   wide_exp_t d_lead_exp;
   wide_exp_t lead_diff;
@@ -300,7 +300,7 @@ module vdf_div
     end
   end
 
-  // selection constants and the root start
+  // selection constants and root start
   estimate_t                   divisor_top;
   logic      [ ROOT_TOP_W-1:0] root_top;
   logic      [ROOT_REST_W-1:0] root_rest;
@@ -324,7 +324,7 @@ module vdf_div
   assign root_minus_digits = small_bcd(ROOT_REST_W'(root_minus)) [7:0];
   assign root_residual = {root_rest_digits, residual_r[4*(FRAME_DIGITS-4)-1:0], 4'h0};
 
-  // the setup and root states share the recoding of the residual and the selection constants
+  // setup and root recoding
   frame_t      start_residual;
   thresholds_t start_thresholds;
 
@@ -349,9 +349,7 @@ module vdf_div
       .o_steer         (steer)
   );
 
-  // The base is the divisor, or twice the partial root one digit below the Q frame, whose new
-  // digit squares sit one column below the Q pointer. The final state registers 10w -+ 5d in QM
-  // for the remainder rounding in the next cycle.
+  // residual step
   logic   [WORK_DIGITS-1:0] base_pointer;
   frame_t                   residual_nxt;
   logic   [            3:0] step_top;
@@ -369,7 +367,7 @@ module vdf_div
       .o_carry   (step_carry)
   );
 
-  // residual sign, remainder rounding and conversion
+  // residual sign and remainder rounding
   logic   final_zero;
   logic   rem_up;
   frame_t final_remainder;
@@ -406,7 +404,7 @@ module vdf_div
     end
   end
 
-  // the next root estimate 2*S in units of 0.01
+  // next root estimate 2*S
   estimate_t root_divisor_top;
 
   assign root_divisor_top = (estimate_t'(quotient_nxt[4*(FRAME_DIGITS-1)+:4]) * estimate_t'(100) +
@@ -418,7 +416,7 @@ module vdf_div
 
   assign final_quotient = final_negative ? quotient_minus_r : res_coef_r;
 
-  // control
+  // state sequencing
   always_comb begin
     state_nxt = state_r;
     case (state_r)
@@ -456,7 +454,7 @@ module vdf_div
     case (state_r)
       ST_IDLE:  residual_load = FRAME_W'(a.coef);
       ST_NORM:  residual_load = norm_frame;
-      // the square root reads its radicand digits in the root state
+      // radicand loaded in root state
       ST_SETUP: residual_load = op_sqrt_r ? residual_r : start_residual;
       ST_ROOT:  residual_load = start_residual;
       default:  residual_load = residual_r;
@@ -591,7 +589,7 @@ module vdf_div
   a_div_req_reg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |-> state_r == ST_REQ);
 
-  // the residual stays inside the frame, so nothing leaves its top column
+  // residual stays inside the frame
   a_div_residual :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_ITER |-> step_top == '0 && step_carry == '0);

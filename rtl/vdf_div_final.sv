@@ -14,12 +14,11 @@ module vdf_div_final
     output frame_t       o_remainder
 );
 
-  // residual sign and zero, without a carry chain
+  // carry-free residual sign and zero
   assign o_negative = signed_digits_negative(WORK_W'(i_residual));
   assign o_zero = i_residual == '0;
 
-  // The final state registers 10w - 5d, or 10w + 5d for a negative residual, which is five times
-  // twice the truncated remainder r less d.
+  // twice the remainder against d
   logic twice_negative;
   logic twice_zero;
 
@@ -33,11 +32,10 @@ module vdf_div_final
     end
   end
 
-  // round to nearest, ties to an even quotient
+  // round half to even
   assign o_round_up = !twice_zero && !twice_negative || twice_zero && i_odd;
 
-  // The result is r, or d - r when rounding up, where r is w or w + d. Both are formed from w
-  // carry free, negated and with d added as the two flags ask.
+  // remainder result, carry free
   logic              negate;
   logic              add;
   frame_t            chosen;

@@ -2,7 +2,7 @@ package vdf_div_pkg;
 
   import vdf_pkg::*;
 
-  // residual frame: digit i has weight 10^(i-34), the top digit weight 10
+  // digit i of the residual frame has weight 10^(i-34), which gives the top digit a weight of 10
   localparam int FRAME_DIGITS = RND_DIGITS;
   localparam int WORK_DIGITS = FRAME_DIGITS + 1;
   localparam int FRAME_W = FRAME_DIGITS * 4;
@@ -17,7 +17,7 @@ package vdf_div_pkg;
   localparam int WIDE_EXP_W = EXP_W + 2;
   localparam int COLUMN_W = 6;
 
-  // iterations, quotient digits and record shifts by format
+  // iterations and shifts by format
   localparam int DIV_DIGITS_D64 = DIGITS_D64 + 2;
   localparam int DIV_DIGITS_D128 = DIGITS + 2;
   localparam int ROOT_STEPS_D64 = DIGITS_D64 - 1;
@@ -32,10 +32,10 @@ package vdf_div_pkg;
   typedef logic [FRAME_DIGITS-1:0] pointer_t;
   typedef estimate_t [DIGIT_MAX-1:0] thresholds_t;
 
-  // one column of a signed-digit sum
+  // signed-digit column
   typedef logic signed [COLUMN_W-1:0] column_t;
 
-  // the multiples a digit adds to or subtracts from the residual, and its square
+  // digit multiples and square
   typedef struct packed {
     logic five_subtract;
     logic five_add;
@@ -60,7 +60,7 @@ package vdf_div_pkg;
     ST_REQ = 3'd7
   } div_state_e;
 
-  // conventional digits to signed digits in -5..5, carry free
+  // carry-free signed-digit recoding
   function automatic frame_t to_signed_digits(frame_t conventional);
     frame_t result;
     logic   carry;
@@ -74,7 +74,7 @@ package vdf_div_pkg;
     return result;
   endfunction
 
-  // doubling a BCD number carries at most one into each digit, so no chain forms
+  // BCD doubling
   function automatic work_t double_digits(frame_t value);
     work_t result;
     for (int i = 0; i < WORK_DIGITS; i++) begin
@@ -95,7 +95,7 @@ package vdf_div_pkg;
     return result;
   endfunction
 
-  // positive and negative parts of a signed-digit number, as BCD
+  // signed-digit positive and negative parts
   function automatic frame_t positive_part(frame_t value);
     frame_t result;
     for (int i = 0; i < FRAME_DIGITS; i++) begin
@@ -112,8 +112,7 @@ package vdf_div_pkg;
     return result;
   endfunction
 
-  // A signed-digit number with digits in -9..9 takes the sign of its leading nonzero digit,
-  // found here by a tree so that no chain runs the length of the number.
+  // signed-digit sign by tree
   function automatic logic signed_digits_negative(work_t value);
     logic [WORK_DIGITS-1:0] nonzero;
     logic [WORK_DIGITS-1:0] negative;
@@ -130,7 +129,7 @@ package vdf_div_pkg;
     return negative[0];
   endfunction
 
-  // a column sum in -25..25 leaves a transfer in -2..2 and a digit in -5..5
+  // column transfer in -2..2
   function automatic logic signed [2:0] column_transfer(column_t sum);
     if (sum >= 6'sd15) return 3'sd2;
     if (sum >= 6'sd5) return 3'sd1;
@@ -139,12 +138,12 @@ package vdf_div_pkg;
     return -3'sd2;
   endfunction
 
-  // the column digit plus the transfer from the column below, in -7..7
+  // column digit in -7..7
   function automatic logic [3:0] column_digit(column_t sum, logic signed [2:0] carry);
     return 4'(sum - 6'sd10 * 6'(column_transfer(sum)) + 6'(carry));
   endfunction
 
-  // selection constants (2k-1)*dt for k = 1..9, dt in units of 0.01
+  // selection constants (2k-1)*dt
   function automatic thresholds_t make_thresholds(estimate_t divisor_top);
     thresholds_t result;
     for (int k = 1; k <= DIGIT_MAX; k++) result[k-1] = estimate_t'(2 * k - 1) * divisor_top;

@@ -10,7 +10,7 @@ module vdf_div_select
     output steer_t                              o_steer
 );
 
-  // twice the estimate of ten times the residual, in units of 0.01, as a sum of digit terms
+  // doubled residual estimate
   estimate_t twice;
 
   always_comb begin
@@ -23,7 +23,7 @@ module vdf_div_select
     end
   end
 
-  // compare against the divisor multiples on both sides of zero
+  // compare against divisor multiples
   logic [DIGIT_MAX:0] above;
   logic [DIGIT_MAX:0] below;
 
@@ -43,10 +43,8 @@ module vdf_div_select
     assign negative[k] = below[k-1] && !below[k] && !i_final;
   end
 
-  // q = 5h + l with h in -2..2 and l in -2..2, so a digit steers one of 5b and 10b and one of
-  // b and 2b, and l takes the opposite sign for 3, 4, 8 and 9
-  // The final state forms 10w - 5d, or 10w + 5d for a negative residual, for the remainder
-  // rounding. The override sits here so that it merges into the last gates of the selection.
+  // the remainder rounding override of the final state sits here so that it merges into the last
+  // gates of the selection
   assign o_steer.five_subtract = |positive[7:3] || i_final && !i_final_negative;
   assign o_steer.five_add = |negative[7:3] || i_final && i_final_negative;
   assign o_steer.ten_subtract = |positive[9:8];
@@ -56,7 +54,7 @@ module vdf_div_select
   assign o_steer.two_subtract = positive[2] || positive[7] || negative[3] || negative[8];
   assign o_steer.two_add = negative[2] || negative[7] || positive[3] || positive[8];
 
-  // digit squares for the square root
+  // square root digit squares
   always_comb begin
     o_steer.square_tens = '0;
     o_steer.square_ones = '0;

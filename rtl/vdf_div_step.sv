@@ -18,8 +18,7 @@ module vdf_div_step
     return (subtract ? -magnitude : '0) | (add ? magnitude : '0);
   endfunction
 
-  // Each multiple column is a BCD digit with at most a carry of one from the column below, so
-  // 2b, 5b and 10b are formed from two base digits and no multiple holds a carry chain.
+  // multiples without carry chains
   column_t high[WORK_DIGITS];
   column_t low[WORK_DIGITS];
   column_t square[WORK_DIGITS];
@@ -53,7 +52,7 @@ module vdf_div_step
     assign high[i] = five_term | ten_term;
     assign low[i] = one_term | two_term;
 
-    // the square root subtracts s*s in the two columns at the pointer
+    // square root subtracts s*s
     if (i == 0) begin : g_low
       assign square[i] = i_pointer[i] ? -column_t'(i_steer.square_ones) : '0;
     end else begin : g_rest
@@ -71,8 +70,7 @@ module vdf_div_step
     assign shifted[i] = $signed(i_residual[4*(i-1)+:4]);
   end
 
-  // The digit of each column sum plus the transfer from the column below stays in -7..7, so no
-  // carry moves further than one column.
+  // signed-digit column sums
   column_t sum[WORK_DIGITS];
   logic signed [2:0] transfer[WORK_DIGITS+1];
   logic [3:0] digit_out[WORK_DIGITS];
@@ -89,7 +87,7 @@ module vdf_div_step
     assign o_residual[4*i+:4] = digit_out[i];
   end
 
-  // the digit and transfer above the frame, zero in the recurrence
+  // top digit and transfer
   assign o_top   = digit_out[WORK_DIGITS-1];
   assign o_carry = transfer[WORK_DIGITS];
 
