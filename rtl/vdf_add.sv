@@ -36,7 +36,6 @@ module vdf_add
     return count;
   endfunction
 
-  // digit by digit, so no borrow chain is built
   function automatic logic [SUM_W-1:0] nines_complement(logic [SUM_W-1:0] value);
     logic [SUM_W-1:0] result;
     for (int i = 0; i < SUM_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
@@ -306,7 +305,7 @@ module vdf_add
       else if (op == OP_ABS) s1_sign_nxt = 1'b0;
     end
 
-    // a passed nan keeps its own class, sign and payload
+    // passed nan fields
     if (s1_known_nxt && !pass_zero && (pass_from_b ? b_nan : a_nan)) begin
       s1_cls_nxt = pass_from_b ? b.cls : a.cls;
       if (!op_sign) s1_sign_nxt = pass_from_b ? b.sign : a.sign;
@@ -379,7 +378,7 @@ module vdf_add
     s1_both_zero_r <= !a_inf && !b_inf && a_lz == LZ_ZERO && b_lz == LZ_ZERO;
   end
 
-  // alignment
+  // operand alignment
   logic hi_zero;
   logic [SHIFT_W-1:0] shift_hi;
   logic [SUM_W-1:0] hi_shifted;
@@ -556,7 +555,7 @@ module vdf_add
     end
   end
 
-  // min and max selection, ties broken by totalOrder
+  // min and max, totalOrder ties
   logic tie_a_first;
   logic a_first;
   logic pick_a;
@@ -748,7 +747,7 @@ module vdf_add
   assign o_hold  = out_hold_r;
 
 `ifndef SYNTHESIS
-  // a decimal64 record never lands on the cycle a decimal128 record leaves the extra stage
+  // decimal64 never meets decimal128
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_valid_r && !s3_long && s4_valid_r));
 
   logic in_add_pipe;
@@ -767,7 +766,7 @@ module vdf_add
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 
-  // record width: at most p+2 digits, and at least p+1 when sticky is set
+  // a record holds at most p+2 digits, and at least p+1 when sticky is set
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r && !s3_ctl_r.d128 |-> result.coef[SUM_W-1:4*WINDOW_D64] == '0);
 

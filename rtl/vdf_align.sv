@@ -21,9 +21,7 @@ module vdf_align
   localparam int PAD_W = RCOEF_W - COEF_W;
   localparam int WINDOW_D64 = DIGITS_D64 + 2;
 
-  // the larger-exponent operand moves up until its leading digit reaches the top of the p+2 digit
-  // window (one digit lower for an effective add, to leave room for the carry), and the other
-  // operand moves down by the rest, which keeps at least p+1 digits whenever sticky is set
+  // alignment window and shifts
   logic [ SHIFT_W:0] window;
   logic [DIST_W-1:0] max_shift;
   logic [DIST_W-1:0] shift_lo;

@@ -24,8 +24,7 @@ module vdf_bcd_to_bin
     return value;
   endfunction
 
-  // Constants are recoded in signed digits (non-adjacent form), which roughly halves the
-  // partial products of each weighting.
+  // signed-digit constant recoding
   function automatic logic [BIN_W-1:0] signed_digits(logic [BIN_W-1:0] value, logic negative);
     logic [BIN_W+1:0] rest;
     logic [BIN_W-1:0] digits;
@@ -44,9 +43,7 @@ module vdf_bcd_to_bin
     return digits;
   endfunction
 
-  // A minus digit adds the complement of the shifted operand. The complements leave an
-  // offset of the operand's all-ones pattern at each minus digit, which is folded into one
-  // constant to keep every weighting a single carry-save sum.
+  // complement offset constant
   function automatic logic [BIN_W-1:0] complement_offset(logic [BIN_W-1:0] minus, int width);
     logic [BIN_W-1:0] offset;
     offset = '0;
@@ -80,7 +77,7 @@ module vdf_bcd_to_bin
   logic [BIN_HIGH_W-1:0] high_r;
   logic [BIN_HIGH_W-1:0] high_inverted;
 
-  // digit pairs, each weighted by its power of 100 within its half
+  // digit pairs weighted by 100^k
   for (genvar k = 0; k < PAIRS; k++) begin : g_pair
     localparam int POWER = k < LOW_PAIRS ? k : k - LOW_PAIRS;
     localparam logic [BIN_W-1:0] PLUS = signed_digits(hundred_power(POWER), 1'b0);
@@ -105,9 +102,7 @@ module vdf_bcd_to_bin
     end
   end
 
-  // The conversion is split over two stages. The first forms the binary value of the low 16
-  // digits (with the rounding carry) and of the high 18 digits, the second weights the high
-  // part by 10^16 and adds. Decimal64 needs only the low part and finishes in the first.
+  // low and high sums
   always_comb begin
     low_sum = BIN_LOW_W'(carry);
     for (int k = 0; k < LOW_PAIRS; k++) low_sum = low_sum + BIN_LOW_W'(weighted[k]);

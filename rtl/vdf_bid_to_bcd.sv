@@ -11,13 +11,10 @@ module vdf_bid_to_bcd
     output logic [4*NUM_DIGITS-1:0] o_bcd
 );
 
-  // Stage 1 adds, for every decimal position, the BCD digits of 2^k over the set bits k, with no
-  // carry between positions. Stage 2 brings each position back to one digit and ends in one
-  // NUM_DIGITS-wide decimal carry chain.
   localparam int SUM_W = $clog2(9 * BIN_W + 2);
   localparam int HIGH_W = SUM_W - 5;
 
-  // the package tables stop at 113 bits, 34 digits and a 5-bit high part
+  // table size check
   if (BIN_W > CONVERT_BIN_W || NUM_DIGITS > CONVERT_DIGITS || HIGH_W > HIGH_TABLE_W) begin : g_width_check
     $error("the converter is wider than the tables of vdf_unpack_pkg");
   end
@@ -46,8 +43,7 @@ module vdf_bid_to_bcd
     end
   end
 
-  // Each column sum is split at bit 5 and both halves are read in BCD from small tables, so
-  // that every position adds at most 39 before the one remaining fold.
+  // column sum halves from tables
   logic [NUM_DIGITS-1:0][HIGH_W-1:0] high_part;
   logic [NUM_DIGITS-1:0][4:0] low_part;
   logic [NUM_DIGITS-1:0][11:0] high_bcd;

@@ -124,8 +124,7 @@ module vdf_cvt
     end
   end
 
-  // The record is complete after the first stage. The later two only delay it to the round
-  // entry cycle that issue booked.
+  // delay to the booked entry
   logic [STAGES-1:0] valid_r;
   rnd_t              stage_r [STAGES];
 
@@ -155,7 +154,7 @@ module vdf_cvt
       op
   ) == PIPE_CVT);
 
-  // the integer result needs the three-cycle round
+  // to-integer in decimal128 class
   a_to_int_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && op_to_int |-> i_upk.ctl.d128);
 

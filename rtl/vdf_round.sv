@@ -100,8 +100,6 @@ module vdf_round
     assign nz_above[i] = nz_above[i+1] | digit_nz[i+1];
   end
 
-  // The counts are ORed from one-hot leading and trailing digits rather than priority
-  // muxes, to keep the detector a shallow tree.
   always_comb begin
     lead_count  = '0;
     trail_zeros = '0;
@@ -143,7 +141,7 @@ module vdf_round
   assign pref_biased = pref_in + bias;
   assign pref_out = pref_in < qmin || pref_in > qmax;
 
-  // An exact value is kept whole when it fits in p digits at some exponent in range.
+  // exact value kept whole
   assign exact_ok = !sticky_in && low_shift <= top_shift && top_shift >= qmin_away &&
                     low_shift <= qmax_away;
 
@@ -191,7 +189,7 @@ module vdf_round
     end
   end
 
-  // alignment
+  // coefficient alignment
   logic [ALIGN_SEL_W-1:0] align_sel;
   logic [ALIGN_DIGITS*4-1:0] window;
   logic [(DIGITS+1)*4-1:0] aligned;
@@ -294,7 +292,7 @@ module vdf_round
 
   assign increment = round_up && finite;
 
-  // coefficient increment, the one decimal carry chain of this stage
+  // coefficient increment
   logic [DIGITS:0] carry;
   bcd_t incremented;
   logic carry_out;
@@ -343,7 +341,7 @@ module vdf_round
       .o_negate     (int_negate)
   );
 
-  // exceptions
+  // exception flags
   bexp_t  emax_r;
   logic   overflow;
   logic   invalid;
@@ -414,7 +412,7 @@ module vdf_round
   assign combination = lead_digit[3] ? {2'b11, exp_lead, lead_digit[0]} :
                                        {exp_lead, lead_digit[2:0]};
 
-  // DPD
+  // DPD encoding
   logic [DECLET_W-1:0] declet[DECLETS_D128];
   logic [DECLETS_D128*DECLET_W-1:0] trailing;
   data_t dpd_data;
@@ -444,7 +442,7 @@ module vdf_round
     end
   end
 
-  // BID
+  // BID encoding
   logic enc_load;
   logic [BIN_LOW_W-1:0] bin_low;
   logic [BIN_W-1:0] bin_full;
@@ -547,7 +545,7 @@ module vdf_round
     if (align_valid_r && wide) enc_r <= enc_nxt;
   end
 
-  // decimal128 BID coefficient, or the integer result
+  // decimal128 BID coefficient or integer
   logic [BIN_W-1:0] coef_d128;
   data_t data_d128;
 
@@ -563,7 +561,7 @@ module vdf_round
   assign data_d128 = enc_r.int_from_bin ? DATA_W'(bin_full[INT_W-1:0]) :
                                           enc_r.data | DATA_W'(coef_d128);
 
-  // output register, shared by both formats
+  // shared output register
   logic last_d128;
   logic last_d64;
 
@@ -612,7 +610,7 @@ module vdf_round
     return 1'b1;
   endfunction
 
-  // issue books the exit cycle, so the two formats never meet at the output register
+  // formats never meet at output
   a_one_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(last_d128 && last_d64));
 
@@ -630,7 +628,7 @@ module vdf_round
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     last_d64 && out_nxt.kind == KIND_DEC |-> out_nxt.data[DATA_W-1:DATA_W/2] == '0);
 
-  // the integer value needs the last stage of the converter
+  // to-integer in decimal128 class
   a_integer_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_rnd.kind == KIND_INT && i_rnd.fixed_exp |-> i_rnd.d128);

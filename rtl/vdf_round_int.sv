@@ -46,7 +46,6 @@ module vdf_round_int
     else limit = i_sign ? SIGNED_NEGATIVE_MAX : SIGNED_POSITIVE_MAX;
   end
 
-  // Valid BCD orders like the binary reading of its nibbles, so one binary compare serves.
   assign below   = i_kept < limit;
   assign equal   = i_kept == limit;
   assign fits    = below || (equal && !i_increment);

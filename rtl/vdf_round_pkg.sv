@@ -2,7 +2,7 @@ package vdf_round_pkg;
 
   import vdf_pkg::*;
 
-  // alignment
+  // alignment widths
   localparam int SHIFT_W = 8;
   localparam int SHIFT_SAT = 63;
   localparam int COUNT_W = 6;
@@ -11,7 +11,7 @@ package vdf_round_pkg;
   localparam int ALIGN_SEL_W = 7;
   localparam int BEXP_W = EXP_W + 2;
 
-  // encodings
+  // encoding widths
   localparam int DECLETS_D64 = (DIGITS_D64 - 1) / 3;
   localparam int DECLETS_D128 = (DIGITS - 1) / 3;
   localparam int DECLET_W = 10;
@@ -47,7 +47,7 @@ package vdf_round_pkg;
     COEF_ZERO = 2'd3
   } coef_sel_e;
 
-  // fields that ride unchanged to the output register
+  // unchanged control fields
   typedef struct packed {
     tag_t tag;
     cb_idx_t cb_idx;
@@ -62,7 +62,7 @@ package vdf_round_pkg;
     logic illegal;
   } rnd_ctl_t;
 
-  // aligned record after the first stage
+  // first stage record
   typedef struct packed {
     rnd_ctl_t ctl;
     int_t int_val;
@@ -84,7 +84,7 @@ package vdf_round_pkg;
     logic packed_high;
   } rnd_align_t;
 
-  // encoded record waiting for its decimal128 BID coefficient
+  // encoded record awaiting coefficient
   typedef struct packed {
     tag_t tag;
     cb_idx_t cb_idx;
