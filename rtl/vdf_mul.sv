@@ -159,8 +159,7 @@ module vdf_mul
     hi_exp = prod_is_hi ? prod_exp : add_exp;
     lo_exp = prod_is_hi ? add_exp : prod_exp;
 
-    // the leading digit of the larger-exponent term goes to the top of the window, one digit
-    // lower for an effective addition so that the carry fits
+    // larger term to window top
     eff_sub = fma && prod_sign != c.sign;
     window_top = (ctl.d128 ? SHIFT_W'(WINDOW_DIGITS) : SHIFT_W'(HALF_DIGITS)) -
         (eff_sub ? SHIFT_W'(0) : SHIFT_W'(1));
@@ -206,7 +205,7 @@ module vdf_mul
     op_nxt.pref_exp = (fma && add_exp < prod_exp) ? add_exp : prod_exp;
   end
 
-  // second pass of a decimal128 operation, on the low half of b
+  // decimal128 second pass
   logic    hold_valid_r;
   mul_op_t hold_op_r;
   coef_t   hold_a_r;
@@ -275,7 +274,7 @@ module vdf_mul
       .o_prod       (prod)
   );
 
-  // product plus addend, then the record
+  // product plus addend
   vdf_mul_sum u_sum (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -288,7 +287,7 @@ module vdf_mul
       .o_rnd        (o_rnd)
   );
 
-  // borrowed products wait out the rest of the multiply latency
+  // borrowed product delay
   logic  pass_valid_r[PASS_DELAY];
   tag_t  pass_tag_r  [PASS_DELAY];
   prod_t pass_prod_r [PASS_DELAY];
@@ -319,7 +318,7 @@ module vdf_mul
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_pass_valid));
 
-  // the reservation table keeps the second input cycle of a decimal128 operation free
+  // decimal128 second cycle free
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold_valid_r |-> !i_valid && !i_pass_valid);
 
@@ -327,12 +326,12 @@ module vdf_mul
       ctl.op
   ) == PIPE_MUL);
 
-  // one result per cycle over both outputs
+  // one result per cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_pass_valid));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_pass_valid}));
 
-  // a borrowed product has 51 digits
+  // borrowed product is 51 digits
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       prod_valid && prod_kind == PASS_BORROWED |-> prod[WIDE_W-1:PROD_DIGITS*4] == '0);
 `endif

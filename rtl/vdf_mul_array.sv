@@ -44,14 +44,14 @@ module vdf_mul_array
     return {code[3], 2'b00} + {2'b00, code[2], 1'b0} + {2'b00, code[1], 1'b0} + {3'b000, code[0]};
   endfunction
 
-  // doubled digit, taking the carry from the digit below
+  // doubled digit with carry in
   function automatic logic [3:0] double_digit(logic [3:0] digit, logic [3:0] below);
     logic [4:0] twice;
     twice = {digit, 1'b0};
     return 4'(twice >= 5'd10 ? twice - 5'd10 : twice) + {3'b000, below >= 4'd5};
   endfunction
 
-  // multiples of a, each digit from its own and the next lower digits only
+  // multiples of a
   logic [3:0] a_digit[MULTIPLE_DIGITS];
   logic [3:0] twice_digit[MULTIPLE_DIGITS];
   multiple_t once_nxt;
@@ -73,7 +73,7 @@ module vdf_mul_array
     end
   end
 
-  // multiples and multiplier digits, whose registers are in the sub-trees
+  // multiples registered in sub-trees
   logic                                           multiples_valid_r;
   pass_kind_e                                     multiples_kind_r;
   mul_op_t                                        multiples_op_r;
@@ -91,7 +91,7 @@ module vdf_mul_array
     multiples_op_r   <= i_op;
   end
 
-  // sub-trees, each on six multiplier digits
+  // sub-trees of six digits
   subtree_wide_t subtree_sum[NUM_SUBTREES];
   subtree_wide_t subtree_double[NUM_SUBTREES];
 
@@ -126,10 +126,7 @@ module vdf_mul_array
     tree_double_r <= subtree_double;
   end
 
-  // last levels, with the merge of the high pass
-  // The merge registers take every pair, and the low pass of a decimal128 operation reads those
-  // of its high pass, one cycle ahead of it. The high pass product is below 10^51, so the digits
-  // above 51 are not kept.
+  // the high pass product is below 10^51, so the merge keeps no digit above 51
   logic [MERGE_DIGITS*4-1:0] merge_sum_r;
   logic [MERGE_DIGITS*4-1:0] merge_double_r;
   logic [NUM_TERMS-1:0][WIDE_W-1:0] terms;
@@ -162,7 +159,7 @@ module vdf_mul_array
     merge_double_r <= product_double[MERGE_DIGITS*4-1:0];
   end
 
-  // back to bcd, low half of the carry-propagate add
+  // back to BCD, low half
   wide_t sum_bcd;
   wide_t double_bcd;
   logic [ADD_W-1:0] low_sum;
@@ -252,7 +249,7 @@ module vdf_mul_array
   assign o_prod  = prod_r;
 
 `ifndef SYNTHESIS
-  // the low pass merges the high pass of the same operation, one cycle ahead of it
+  // low pass merges high pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tree_valid_r && merge |-> $past(
       tree_valid_r && tree_kind_r == PASS_HIGH && tree_op_r.tag == multiples_op_r.tag
   ));
@@ -260,7 +257,7 @@ module vdf_mul_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_kind == PASS_LOW |-> multiples_valid_r && multiples_kind_r == PASS_HIGH);
 
-  // the product fits in 68 digits
+  // product fits in 68 digits
   assert property (@(posedge i_clk) disable iff (!i_rst_n) add_valid_r |-> !high_carry);
 `endif
 

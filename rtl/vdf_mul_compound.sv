@@ -44,7 +44,7 @@ module vdf_mul_compound #(
     end
   end
 
-  // the plus-one sum takes a carry wherever the whole prefix propagates
+  // plus-one carries
   assign carry = {generate_level[LEVELS], 1'b0};
   assign carry_plus = {generate_level[LEVELS] | propagate_level[LEVELS], 1'b1};
 

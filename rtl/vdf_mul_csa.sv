@@ -8,7 +8,7 @@ module vdf_mul_csa #(
     output logic [4*NUM_DIGITS-1:0] o_double
 );
 
-  // any 4221 code to a 5211 code of the same value
+  // 4221 to 5211 recoding
   function automatic logic [3:0] to_5211(logic [3:0] code);
     logic [3:0] value;
     value = {code[3], 2'b00} + {2'b00, code[2], 1'b0} + {2'b00, code[1], 1'b0} + {3'b000, code[0]};
@@ -27,7 +27,8 @@ module vdf_mul_csa #(
   endfunction
 
   logic [4*NUM_DIGITS-1:0] carry;
-  // the weight-5 bit of the top digit is the carry out, which is dropped
+  // the weight-5 bit of the top digit is the carry out, which is dropped because every vector of
+  // the tree stays below the final product
   /* verilator lint_off UNUSEDSIGNAL */
   logic [4*NUM_DIGITS-1:0] recoded;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -36,9 +37,7 @@ module vdf_mul_csa #(
   assign o_sum = i_x ^ i_y ^ i_z;
   assign carry = (i_x & i_y) | (i_x & i_z) | (i_y & i_z);
 
-  // A 5211 digit shifted left by one bit is its double in 4221, and the weight-5 bit moves into
-  // the next digit as weight 1. The carry out of the top digit is dropped because every vector
-  // of the tree stays below the final product.
+  // carry doubled into 4221
   for (genvar i = 0; i < NUM_DIGITS; i++) begin : g_double
     assign recoded[4*i+:4] = to_5211(carry[4*i+:4]);
     if (i == 0) begin : g_first

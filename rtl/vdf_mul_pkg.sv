@@ -9,7 +9,7 @@ package vdf_mul_pkg;
   localparam int WIDE_W = WIDE_DIGITS * 4;
   localparam int ARRAY_LAT = 4;
 
-  // sub-trees of the array, each a layout partition of its own
+  // sub-trees, one layout partition each
   localparam int SUBTREE_DIGITS = 6;
   localparam int NUM_SUBTREES = (MUL_B_DIGITS + SUBTREE_DIGITS - 1) / SUBTREE_DIGITS;
   localparam int SUBTREE_WIDE_DIGITS = DIGITS + SUBTREE_DIGITS;
@@ -32,7 +32,7 @@ package vdf_mul_pkg;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [SHIFT_W-1:0] shift_t;
 
-  // what a pass through the array is for
+  // pass kinds
   typedef enum logic [1:0] {
     PASS_BORROWED = 2'd0,
     PASS_SINGLE = 2'd1,
@@ -40,7 +40,7 @@ package vdf_mul_pkg;
     PASS_LOW = 2'd3
   } pass_kind_e;
 
-  // operation fields that ride beside the array
+  // fields beside the array
   typedef struct packed {
     tag_t tag;
     cb_idx_t cb_idx;

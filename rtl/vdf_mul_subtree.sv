@@ -29,7 +29,7 @@ module vdf_mul_subtree
     multiplier_r <= i_multiplier;
   end
 
-  // partial products, two per multiplier digit: 0, 1, 4 or 5 times a plus 0, 2 or 4 times a
+  // two partial products per digit
   logic [NUM_TERMS-1:0][SUBTREE_WIDE_W-1:0] terms;
   multiple_t first;
   multiple_t second;

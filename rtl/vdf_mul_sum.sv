@@ -76,7 +76,7 @@ module vdf_mul_sum
     align_sticky_r <= lo_sticky;
   end
 
-  // low half of the sum, all of it for decimal64
+  // low half of the sum
   logic [HALF_W-1:0] low_sum;
   logic [HALF_W-1:0] low_sum_plus;
   logic low_carry;
@@ -177,7 +177,7 @@ module vdf_mul_sum
 
   assign short_valid = low_valid_r && !low_op_r.d128;
 
-  // The two formats never meet here, because issue books their exits in different cycles.
+  // formats never meet here
   always_comb begin
     if (wide_valid_r) begin
       finished_op         = wide_op_r;
@@ -294,7 +294,7 @@ module vdf_mul_sum
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(short_valid && wide_valid_r));
 
-  // a truncated difference is never negative and never zero
+  // truncated difference stays positive
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (short_valid || wide_valid_r) && !finished_op.known && finished_sticky |-> !negative);
 
@@ -302,7 +302,7 @@ module vdf_mul_sum
       norm_valid_r && !norm_op_r.known && norm_sticky_r |->
       norm_lead_r > (norm_op_r.d128 ? LEAD_W'(DIGITS) : LEAD_W'(DIGITS_D64)));
 
-  // an effective addition never carries out of the window
+  // effective addition never carries out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (short_valid || wide_valid_r) && !finished_op.known && !finished_op.eff_sub |-> !carry_out);
 `endif
