@@ -12,7 +12,7 @@ module vdf_hold
     output rnd_t       o_rnd
 );
 
-  // slot k holds the record that leaves k cycles from now
+  // slots by exit distance
   logic [HOLD_MAX-1:0] slot_valid_r;
   rnd_t                slot_rnd_r     [HOLD_MAX];
 
@@ -20,7 +20,7 @@ module vdf_hold
 
   assign arrive_flushed = i_flush_valid && tag_older(i_flush_tag, i_rnd.tag);
 
-  // advance
+  // slot advance
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
@@ -45,14 +45,14 @@ module vdf_hold
     end
   end
 
-  // a hold of zero goes straight through
+  // zero hold bypass
   assign o_valid = (i_valid && i_hold == 3'd0) || slot_valid_r[0];
   assign o_rnd   = (i_valid && i_hold == 3'd0) ? i_rnd : slot_rnd_r[0];
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_hold <= 3'(HOLD_MAX));
 
-  // issue books distinct exit cycles, so an arrival never meets a waiting record
+  // arrivals never meet waiting records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_hold == 3'd0 |-> !slot_valid_r[0]);
 

@@ -54,7 +54,7 @@ module vdf_issue
     output logic                o_iss_bid_en,
     output logic  [        1:0] o_iss_bid_sel,
 
-    // late results and borrowed multiplier passes
+    // late results and borrowed passes
     input  logic i_div_req,
     input  logic i_div_d128,
     output logic o_div_grant,
@@ -68,7 +68,7 @@ module vdf_issue
 
   localparam int PTR_W = $clog2(IQ_DEPTH);
 
-  // issue queue, with a copy of the oldest entry in the head registers
+  // issue queue and head copy
   logic      [ IQ_DEPTH-1:0] iq_valid_r;
   iq_entry_t                 iq_entry_r    [IQ_DEPTH];
   logic      [    PTR_W-1:0] rd_ptr_r;
@@ -169,7 +169,7 @@ module vdf_issue
   assign in_flushed = i_flush_valid && tag_older(i_flush_tag, i_op_tag);
   assign accept = i_op_valid && op_ready_r && !in_flushed;
 
-  // flush truncates the queue at its first younger entry
+  // flush truncates at first younger
   always_comb begin
     kept_count = '0;
     for (int i = 0; i < IQ_DEPTH; i++) begin
@@ -267,7 +267,7 @@ module vdf_issue
 
   assign sources_ready = &(src_ready | ~head_entry_r.used);
 
-  // bookings
+  // reservation bookings
   vdf_reserve u_reserve (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -368,7 +368,7 @@ module vdf_issue
     end
   end
 
-  // operands stay put while the shared converter works through them
+  // operands held during conversion
   always_ff @(posedge i_clk) begin
     iss_ctl_r <= head_ctl;
     if (!bid_busy_r) begin
@@ -383,7 +383,7 @@ module vdf_issue
   assign o_iss_bid_sel = iss_bid_sel_r;
 
 `ifndef SYNTHESIS
-  // occupancy runs from the read pointer, mirrored by the head registers
+  // occupancy from the read pointer
   logic [IQ_DEPTH-1:0] valid_rotated;
   assign valid_rotated = (iq_valid_r >> rd_ptr_r) | (iq_valid_r << (IQ_DEPTH - int'(rd_ptr_r)));
 
@@ -413,13 +413,13 @@ module vdf_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_alloc_valid && head_entry_r.illegal) |-> o_alloc_kind == KIND_NONE && !o_alloc_dst_en);
 
-  // the issue register follows every allocation and nothing else
+  // issue register follows allocation
   a_issue_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |=> o_iss_valid);
   a_issue_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iss_valid |-> $past(o_alloc_valid));
 
-  // converter steps cover the used sources in order
+  // converter steps in order
   a_bid_sources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid_r |-> head_entry_r.used inside {3'b000, 3'b001, 3'b011, 3'b111});

@@ -26,12 +26,12 @@ module vdf_lsq
     input  tag_t               i_src_tag,
     output sb_t  [NUM_SRC-1:0] o_lsq_sb,
 
-    // commit
+    // head offer and commit
     output lsq_head_t [NUM_CMT-1:0] o_head,
     input logic [NUM_CMT-1:0] i_commit,
     input data_t [NUM_CMT-1:0] i_store_data,
 
-    // store data to the load-store unit
+    // store data out
     output logic  o_st_valid,
     input  logic  i_st_ready,
     output tag_t  o_st_tag,
@@ -82,7 +82,7 @@ module vdf_lsq
   logic  [  COUNT_W-1:0] kill_count;
   logic                  take;
 
-  // head and occupancy for zero, one or two commits
+  // head for each commit count
   logic  [LSQ_DEPTH-1:0] busy_kept;
   logic  [LSQ_DEPTH-1:0] freed         [NUM_CMT+1];
   logic  [LSQ_DEPTH-1:0] busy_option   [NUM_CMT+1];
@@ -93,7 +93,7 @@ module vdf_lsq
   logic  [    PTR_W-1:0] commit_option [NUM_CMT+1];
   logic  [ OPTION_W-1:0] commit_count;
 
-  // scoreboard
+  // scoreboard search
   logic  [LSQ_DEPTH-1:0] older;
   logic  [LSQ_DEPTH-1:0] below_tail;
   logic  [LSQ_DEPTH-1:0] sb_match      [  NUM_SRC];
@@ -124,7 +124,7 @@ module vdf_lsq
     return vector & ~below;
   endfunction
 
-  // first set bit at or above start, wrapping round to the bottom
+  // first set bit, wrapping
   function automatic logic [LSQ_DEPTH-1:0] first_from(input logic [LSQ_DEPTH-1:0] vector,
                                                       input logic [PTR_W-1:0] start);
     logic [LSQ_DEPTH-1:0] upper;
@@ -154,7 +154,7 @@ module vdf_lsq
     return index;
   endfunction
 
-  // dispatch
+  // dispatch accept
   assign accept = i_mem_valid && ready_r && !(i_flush_valid && tag_older(i_flush_tag, i_mem_tag));
 
   // load data
@@ -170,7 +170,7 @@ module vdf_lsq
     end
   end
 
-  // commit of head positions 0 and 1
+  // head positions 0 and 1
   assign position[0]  = commit_r;
   assign position[1]  = commit_r + 1'b1;
   assign commit_count = i_commit[0] + i_commit[1];
@@ -202,7 +202,7 @@ module vdf_lsq
     end
   end
 
-  // store taken by the load-store unit, always the head entry
+  // store take, always head
   assign take = st_valid_r && i_st_ready;
 
   // entry control and data
@@ -273,9 +273,7 @@ module vdf_lsq
   assign commit_nxt = commit_option[commit_count];
 
   // store output
-  // the register is loaded from stores committed in an earlier cycle, to keep the commit off
-  // its input. On a take it moves to the next busy entry, which holds the next store when that
-  // store is already committed.
+  // the register takes only stores committed in an earlier cycle, to keep the commit off its input
   assign head_onehot = LSQ_DEPTH'(1) << head_r;
   assign after_head = busy_r & ~head_onehot;
   assign st_load = !st_valid_r || i_st_ready;
@@ -357,8 +355,7 @@ module vdf_lsq
     end
   end
 
-  // youngest load older than the issuing operation
-  // entries below the tail are the younger ones when the queue wraps
+  // youngest older load
   always_comb begin
     for (int i = 0; i < LSQ_DEPTH; i++) begin
       older[i] = busy_r[i] && !store_r[i] && tag_older(tag_r[i], i_src_tag);
@@ -392,7 +389,7 @@ module vdf_lsq
     end
   end
 
-  // outputs
+  // module outputs
   assign o_mem_ready = ready_r;
   assign o_ldc_valid = ldc_valid_r;
   assign o_ldc_tag = ldc_tag_r;
@@ -415,7 +412,7 @@ module vdf_lsq
   endclocking
   default disable iff (!i_rst_n);
 
-  // occupancy
+  // occupancy bound
   a_count_bound :
   assert property (count_r <= COUNT_W'(LSQ_DEPTH));
   a_ready :
@@ -429,11 +426,11 @@ module vdf_lsq
   a_head_busy :
   assert property (busy_r != '0 |-> busy_r[head_r]);
 
-  // load data matches at most one waiting load
+  // one load data match
   a_ld_unique :
   assert property ($onehot0(ld_hit));
 
-  // commit of the oldest uncommitted entries
+  // oldest entries commit first
   a_commit_pattern :
   assert property (i_commit != 2'b10);
   a_commit_valid0 :

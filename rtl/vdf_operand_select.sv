@@ -49,7 +49,7 @@ module vdf_operand_select
   end
 
 `ifndef SYNTHESIS
-  // a load and an operation never share a tag
+  // load and operation tags differ
   always_comb begin
     if (i_cb_hit && i_lsq_hit) begin
       a_distinct_producers : assert (i_cb_tag != i_lsq_tag);

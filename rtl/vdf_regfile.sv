@@ -6,7 +6,7 @@ module vdf_regfile
 (
     input logic i_clk,
 
-    // commit writes, port 1 the younger
+    // commit writes, port 1 younger
     input logic  [NUM_CMT-1:0] i_wr_en,
     input reg_t  [NUM_CMT-1:0] i_wr_addr,
     input data_t [NUM_CMT-1:0] i_wr_data,

@@ -5,7 +5,7 @@ module vdf_regfile_slice
 ) (
     input logic i_clk,
 
-    // commit writes, port 1 the younger
+    // commit writes, port 1 younger
     input logic [NUM_CMT-1:0] i_wr_en,
     input reg_t [NUM_CMT-1:0] i_wr_addr,
     input logic [NUM_CMT-1:0][WIDTH-1:0] i_wr_data,
@@ -21,7 +21,7 @@ module vdf_regfile_slice
 
   logic [WIDTH-1:0] registers_r[NUM_REGS];
 
-  // the younger port is applied last so that it wins a shared address
+  // younger port applied last
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < NUM_REGS; r++) begin
       for (int w = 0; w < NUM_CMT; w++) begin

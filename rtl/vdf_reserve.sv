@@ -42,7 +42,7 @@ module vdf_reserve
   localparam int LEAD_ENTRY = ELEM_LEAD + 1;
   localparam int COUNT_W = $clog2(HORIZON);
 
-  // bit j of each table stands for the cycle j cycles from now
+  // tables indexed by cycles ahead
   logic        [HORIZON-1:0] entry_r;
   logic        [HORIZON-1:0] exit_r;
   logic        [HORIZON-1:0] arrive_r;
@@ -109,7 +109,7 @@ module vdf_reserve
     $error("ELEM_LEAD must reach past every round slot that issue books");
   end
 
-  // first free hold for an add
+  // first free add hold
   always_comb begin
     add_found = 1'b0;
     add_hold  = '0;
@@ -178,8 +178,7 @@ module vdf_reserve
     end
   end
 
-  // Every pass that the operation can borrow has its array input and multiplier exit booked at
-  // issue, so a pass is granted in the cycle it is requested. Unused bookings stay empty.
+  // borrowable passes booked at issue
   logic [ELEM_PASS_SLOTS-1:0] pass_mask;
 
   assign pass_mask = elem_pass_mask(i_head_op, i_head_d128);
@@ -224,7 +223,7 @@ module vdf_reserve
     end
   end
 
-  // free entry and exit pairs for a late result
+  // free late-result pairs
   always_comb begin
     pair_free_d64  = '0;
     pair_free_d128 = '0;
@@ -236,7 +235,7 @@ module vdf_reserve
     end
   end
 
-  // one new late request is taken per cycle, the divider first
+  // late requests, divider first
   assign div_new   = i_div_req && !div_wait_r;
   assign elem_new  = i_elem_req && !elem_wait_r && !div_new;
   assign late_new  = div_new || elem_new;
@@ -290,7 +289,7 @@ module vdf_reserve
     end
   end
 
-  // a flushed result waiting for its booked pair gives it back
+  // flushed result releases its pair
   always_comb begin
     release_entry = '0;
     release_exit  = '0;
@@ -345,7 +344,7 @@ module vdf_reserve
     end
   end
 
-  // borrowed multiplier pass, ahead of a multiply at the head
+  // borrowed pass before head multiply
   assign o_borrow_grant = i_rst_n && i_borrow_req && !mul_in_r[BORROW_IN] && !mul_out_r[BORROW_OUT];
   assign borrow_wait = i_borrow_req && !o_borrow_grant;
 
@@ -373,7 +372,7 @@ module vdf_reserve
     end
   end
 
-  // pass bookings belong to the elementary operation in flight
+  // pass bookings of elementary operation
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_in_r  <= '0;
@@ -391,7 +390,7 @@ module vdf_reserve
   end
 
 `ifndef SYNTHESIS
-  // no booking of a taken slot
+  // no booking of taken slots
   a_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((issue_entry | late_entry | lead_entry) & entry_r) == '0 &&
@@ -410,7 +409,7 @@ module vdf_reserve
     ((issue_mul_out | borrow_mul_out) & mul_out_r) == '0 &&
     (issue_mul_out & borrow_mul_out) == '0);
 
-  // multiplies stay off the pass bookings, which find the array free
+  // multiplies stay off pass bookings
   a_pass_in_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue_mul_in & pass_in_r) == '0 && (issue_pass_in & (mul_in_r | borrow_mul_in)) == '0);
@@ -418,19 +417,19 @@ module vdf_reserve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue_mul_out & pass_out_r) == '0 && (issue_pass_out & (mul_out_r | borrow_mul_out)) == '0);
 
-  // an announcement comes before the request, and its pair is free
+  // announcement before request, pair free
   a_announce_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_elem_announce |-> elem_busy_r && !elem_wait_r && !i_elem_req);
   a_announce_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) announce |-> lead_free);
 
-  // issue only into free slots and never beside a fallback booking
+  // issue only into free slots
   a_issue_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue |-> o_head_free && !o_late_stall);
 
-  // grants only when requested, one late result per cycle
+  // grants on request, one late
   a_div_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_div_grant |-> i_div_req);
   a_elem_grant :
@@ -440,7 +439,7 @@ module vdf_reserve
   a_one_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_div_grant && o_elem_grant));
 
-  // a granted late result enters round in a booked cycle
+  // late results enter booked cycles
   a_div_booked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_div_grant |-> entry_r[1] || late_entry[1]);
@@ -448,7 +447,7 @@ module vdf_reserve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_elem_grant |-> entry_r[1] || late_entry[1]);
 
-  // one divide and one elementary operation in flight
+  // one divide, one elementary
   a_div_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_issue && i_head_pipe == PIPE_DIV) |-> !div_busy_r);

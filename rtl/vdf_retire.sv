@@ -28,7 +28,7 @@ module vdf_retire
     output data_t [NUM_SRC-1:0] o_rf_data,
     output sb_t   [NUM_SRC-1:0] o_cb_sb,
 
-    // commit
+    // commit requests
     input logic [NUM_CMT-1:0] i_cmt_valid,
     input tag_t [NUM_CMT-1:0] i_cmt_tag,
     input lsq_head_t [NUM_CMT-1:0] i_lsq_head,
@@ -82,7 +82,7 @@ module vdf_retire
   logic      [CB_ENTRIES-1:0] pop;
   logic      [   COUNT_W-1:0] kill_count;
 
-  // scoreboard
+  // scoreboard search
   logic      [CB_ENTRIES-1:0] below_tail;
   logic      [CB_ENTRIES-1:0] sb_match             [   NUM_SRC];
   logic      [CB_ENTRIES-1:0] sb_pick              [   NUM_SRC];
@@ -160,7 +160,7 @@ module vdf_retire
   // commits are ignored in reset because the register file is not reset
   assign cmt_valid   = i_cmt_valid & {NUM_CMT{i_rst_n}};
 
-  // head entries read ahead of the commit tags
+  // head entries read early
   assign slot_idx[0] = head_r;
   assign slot_idx[1] = head_r + 1'b1;
 
@@ -188,13 +188,13 @@ module vdf_retire
   assign lsq_match1_after_cb = lsq_ready[0] && i_lsq_head[0].tag == i_cmt_tag[1];
   assign lsq_match1_after_lsq = lsq_ready[1] && i_lsq_head[1].tag == i_cmt_tag[1];
 
-  // lane 0 takes the CB head or the LSQ head
+  // lane 0 head choice
   assign cb_hit[0] = cmt_valid[0] && cb_match0;
   assign lsq_hit[0] = cmt_valid[0] && !cb_match0 && lsq_match0;
   assign lane_slot[0] = 1'b0;
   assign lane_lsq[0] = i_lsq_head[0];
 
-  // lane 1 takes what lane 0 left
+  // lane 1 takes the rest
   assign lane_slot[1] = cb_hit[0];
   assign lane_lsq[1] = lsq_hit[0] ? i_lsq_head[1] : i_lsq_head[0];
   assign lane1_open = cmt_valid[1] && (cb_hit[0] || lsq_hit[0]) && !lane_trap[0];
@@ -213,7 +213,7 @@ module vdf_retire
     assign wr_data[k] = cb_hit[k] ? slot_data[lane_slot[k]] : lane_lsq[k].data;
   end
 
-  // committed LSQ head positions are 00, 01 or 11
+  // LSQ commit pattern
   assign o_lsq_commit[0] = lsq_hit[0] || lsq_hit[1];
   assign o_lsq_commit[1] = lsq_hit[0] && lsq_hit[1];
 
@@ -255,7 +255,7 @@ module vdf_retire
       .o_st_data(st_rd_data)
   );
 
-  // status register, the younger lane applied last
+  // status register, younger lane last
   always_comb begin
     status_nxt = status_r;
     for (int k = 0; k < NUM_CMT; k++) begin
@@ -273,8 +273,7 @@ module vdf_retire
     end
   end
 
-  // entry control
-  // the CB head leaves on a commit in either lane, the next entry only on two
+  // CB head pops
   assign pop_head = cb_hit[0] || cb_hit[1];
   assign pop_next = cb_hit[0] && cb_hit[1];
 
@@ -290,7 +289,7 @@ module vdf_retire
     end
   end
 
-  // flushed entries are always the youngest, and the tail steps back over them
+  // tail steps back on flush
   assign head_nxt = head_r + PTR_W'(cb_hit[0]) + PTR_W'(cb_hit[1]);
   assign tail_nxt = tail_r + PTR_W'(alloc_ok) - PTR_W'(kill_count);
   assign count_nxt = count_r + COUNT_W'(alloc_ok) - kill_count - COUNT_W'(cb_hit[0]) -
@@ -351,7 +350,6 @@ module vdf_retire
   end
 
   // youngest writer of each source
-  // entries below the tail are the younger ones when the buffer wraps
   always_comb begin
     for (int i = 0; i < CB_ENTRIES; i++) begin
       below_tail[i] = PTR_W'(i) < tail_r;
@@ -384,7 +382,7 @@ module vdf_retire
     end
   end
 
-  // outputs
+  // module outputs
   assign o_cb_room = room_r;
   assign o_cb_tail = cb_idx_t'(tail_r);
   assign o_cb_empty = empty_r;
@@ -406,7 +404,7 @@ module vdf_retire
   endclocking
   default disable iff (!i_rst_n);
 
-  // occupancy
+  // occupancy bound
   a_count_bound :
   assert property (count_r <= COUNT_W'(CB_ENTRIES));
   a_room :
@@ -422,7 +420,7 @@ module vdf_retire
   a_alloc_flush :
   assert property (i_alloc_valid && i_flush_valid |-> !flush_alloc);
 
-  // one result per allocation, into a live entry
+  // one result per live entry
   a_res_live :
   assert property (res_ok |-> valid_r[res_idx] && !done_r[res_idx]);
   a_res_tag :
@@ -434,7 +432,7 @@ module vdf_retire
   a_res_dst :
   assert property (res_ok && i_res.dst_en |-> dst_r[res_idx] == i_res.dst);
 
-  // commits in order, on lanes that match
+  // in-order commits on matching lanes
   a_cmt_lanes :
   assert property (i_cmt_valid[1] |-> i_cmt_valid[0]);
   a_cmt_order :
@@ -452,7 +450,7 @@ module vdf_retire
   a_pop_kill :
   assert property ((pop & kill) == '0);
 
-  // registers and status change only at commit
+  // state changes only at commit
   a_wr_commit0 :
   assert property (wr_en[0] |-> i_cmt_valid[0]);
   a_wr_commit1 :

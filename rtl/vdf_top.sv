@@ -50,11 +50,11 @@ module vdf_top
     output logic o_ldc_valid,
     output tag_t o_ldc_tag,
 
-    // commit, lane 0 is the older
+    // commit, lane 0 older
     input logic [NUM_CMT-1:0] i_cmt_valid,
     input tag_t [NUM_CMT-1:0] i_cmt_tag,
 
-    // flush of every tag younger than i_flush_tag
+    // flush of younger tags
     input logic i_flush_valid,
     input tag_t i_flush_tag,
 
@@ -212,7 +212,7 @@ module vdf_top
       .o_upk        (upk)
   );
 
-  // pipe routing; illegal operations pass through vdf_add
+  // illegal operations pass through vdf_add
   assign add_valid  = upk_valid && (upk.ctl.illegal || op_pipe(upk.ctl.op) == PIPE_ADD);
   assign mul_valid  = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_MUL;
   assign div_valid  = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_DIV;
@@ -304,8 +304,7 @@ module vdf_top
       .o_rnd        (cvt_out)
   );
 
-  // The reservation table gives every round entry cycle to one pipe, so the
-  // records are merged by an and-or instead of a priority chain.
+  // round record merge
   assign rnd_valid = hold_out_valid || mul_out_valid || div_out_valid || elem_out_valid ||
                      cvt_out_valid;
   assign rnd_in = ({$bits(
@@ -394,7 +393,7 @@ module vdf_top
       .o_st_data    (o_st_data)
   );
 
-  // ready and valid ports are held low in every reset cycle
+  // handshakes low in reset
   assign o_op_ready = op_ready && i_rst_n;
   assign o_mem_ready = mem_ready && i_rst_n;
   assign o_st_valid = st_valid && i_rst_n;
@@ -402,14 +401,14 @@ module vdf_top
   assign o_trap_valid = trap_valid && i_rst_n;
   assign o_opc_valid = res_valid && i_rst_n;
 
-  // completion report, straight from the vdf_round output register
+  // completion report
   assign o_opc_tag = res.tag;
   assign o_opc_trap = res.trap;
   assign o_opc_cause = res.cause;
   assign o_opc_int = (res.kind == KIND_INT) ? res.data[INT_W-1:0] : '0;
 
 `ifndef SYNTHESIS
-  // the core offers a younger transfer only beside an accepted older one
+  // core dispatch order
   property p_dispatch_order;
     @(posedge i_clk) disable iff (!i_rst_n) (i_op_valid && i_mem_valid) |-> (tag_older(
         i_op_tag, i_mem_tag
@@ -426,7 +425,7 @@ module vdf_top
   a_commit_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmt_valid[1] |-> i_cmt_valid[0]);
 
-  // borrowed passes are granted as requested, and an elementary operation meets its bound
+  // borrow grants and elementary bound
   a_borrow_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) borrow_req |-> borrow_grant);
 
