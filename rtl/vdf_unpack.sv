@@ -63,7 +63,7 @@ module vdf_unpack
     );
   end
 
-  // shared decimal128 BID and integer converter
+  // shared BID and integer converter
   coef_t [NUM_SRC-1:0] wide_coef;
 
   vdf_unpack_convert u_convert (
@@ -99,7 +99,7 @@ module vdf_unpack
     end
   end
 
-  // a lane and the converter never both drive a coefficient
+  // lane and converter merge
   always_comb begin
     for (int k = 0; k < NUM_SRC; k++) begin
       out_dec[k] = lane_dec[k];
@@ -145,7 +145,7 @@ module vdf_unpack
     end
   end
 
-  // held coefficients converted since the last operation left stage 2
+  // fresh held coefficients
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       converted_r  <= 1'b0;

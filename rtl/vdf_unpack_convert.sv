@@ -46,7 +46,7 @@ module vdf_unpack_convert
     end
   end
 
-  // converter
+  // BID converter
   coef_t                 converted;
   logic                  converted_valid_r;
   logic  [BID_SEL_W-1:0] converted_sel_r;
@@ -71,7 +71,7 @@ module vdf_unpack_convert
     if (i_bid_en) converted_sel_r <= i_bid_sel;
   end
 
-  // Earlier sources of a multi-cycle decimal128 BID operation wait here until its last cycle.
+  // held earlier sources
   coef_t [NUM_SRC-1:0] held_r;
   coef_t [NUM_SRC-1:0] source_coef;
 
@@ -87,7 +87,7 @@ module vdf_unpack_convert
     end
   end
 
-  // output coefficients, zero in a lane that decodes its own
+  // output coefficients
   coef_t [NUM_SRC-1:0] coef_r;
 
   always_ff @(posedge i_clk) begin

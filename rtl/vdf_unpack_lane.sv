@@ -20,7 +20,7 @@ module vdf_unpack_lane
   localparam int NUM_DECLETS_D64 = (DIGITS_D64 - 1) / 3;
   localparam int BIASED_W = 14;
 
-  // largest canonical coefficient and payload, 10^p - 1 and 10^(p-1) - 1
+  // largest canonical coefficient and payload
   localparam logic [53:0] COEF_MAX_D64 = 54'h2386f26fc0ffff;
   localparam logic [49:0] PAYLOAD_MAX_D64 = 50'h38d7ea4c67fff;
   localparam logic [112:0] COEF_MAX_D128 = 113'h1ed09bead87c0378d8e63ffffffff;
@@ -71,7 +71,7 @@ module vdf_unpack_lane
     inf_extra_bits = i_d128 ? |raw_r[121:0] : |raw_r[57:0];
   end
 
-  // DPD
+  // DPD decode
   logic [NUM_DECLETS-1:0][11:0] declet_digits;
   logic [NUM_DECLETS-1:0]       declet_noncanon;
 
@@ -109,7 +109,7 @@ module vdf_unpack_lane
     dpd_coef[(i_d128?DIGITS-1 : DIGITS_D64-1)*4+:4] = dpd_lead;
   end
 
-  // BID
+  // BID decode
   logic  [BIASED_W-1:0] bid_biased;
   logic  [        53:0] bid64_value;
   logic                 bid_coef_over;
@@ -134,7 +134,7 @@ module vdf_unpack_lane
     end
   end
 
-  // classify, with the coefficient left to the shared converter in a wide lane
+  // operand classification
   logic [BIASED_W-1:0] biased;
   dec_t                decoded;
 

@@ -2,18 +2,18 @@ package vdf_unpack_pkg;
 
   import vdf_pkg::*;
 
-  // BID to BCD converter tables, sized for the decimal128 converter
+  // BID converter tables
   localparam int CONVERT_BIN_W = BID_COEF_W_D128;
   localparam int CONVERT_DIGITS = DIGITS;
 
-  // 32 times the largest high part stays below 1,000, in three BCD digits
+  // high part table width
   localparam int HIGH_TABLE_W = 5;
 
   typedef logic [CONVERT_BIN_W-1:0][4*CONVERT_DIGITS-1:0] weight_t;
   typedef logic [2**HIGH_TABLE_W-1:0][11:0] high_table_t;
   typedef logic [31:0][5:0] low_table_t;
 
-  // BCD digits of 2^k, modulo 10^34
+  // BCD digits of 2^k
   function automatic weight_t pow2_weights();
     weight_t weights;
     logic [4*CONVERT_DIGITS-1:0] power;
@@ -33,7 +33,7 @@ package vdf_unpack_pkg;
     return weights;
   endfunction
 
-  // BCD of 32 times a high part, and of a low part
+  // high and low part tables
   function automatic high_table_t high_digits();
     high_table_t table_value;
     for (int v = 0; v < 2 ** HIGH_TABLE_W; v++) begin
