@@ -1,6 +1,6 @@
 package vdf_pkg;
 
-  // widths
+  // field widths
   localparam int TAG_W = 7;
   localparam int REG_W = 5;
   localparam int NUM_REGS = 32;
@@ -56,19 +56,18 @@ package vdf_pkg;
   localparam int ELEM_LAT_D128 = 100;
   /* verilator lint_on UNUSEDPARAM */
 
-  // decimal128 BID source select of the shared converter
+  // BID converter source select
   localparam int BID_SEL_W = 2;
 
   // multiplier array and borrowed passes
   localparam int MUL_B_DIGITS = 17;
   localparam int PROD_DIGITS = DIGITS + MUL_B_DIGITS;
 
-  // round entry offset from the issue cycle
+  // round entry offset
   localparam int PIPE_BASE = ISSUE_LAT + UNPACK_LAT;
 
-  // Borrowed passes of vdf_elem are granted 2 to 4 cycles after its i_valid, and its result
-  // request is announced ELEM_LEAD cycles ahead, so that its round pair lies past every entry and
-  // exit that issue or a late booking of the divider can hold.
+  // ELEM_LEAD places the round pair of an elementary result past every entry and exit that issue
+  // or a late booking of the divider can hold
   localparam int ELEM_PASS_FIRST = 2;
   localparam int ELEM_PASS_SLOTS = 3;
   localparam int RSV_ISSUE_REACH = PIPE_BASE + MUL_LAT_D128 + RND_LAT_D128;
@@ -125,8 +124,8 @@ package vdf_pkg;
     OP_SR_WRITE = 6'h31
   } opcode_e;
 
-  // format field: bit 1 selects decimal128, bit 0 selects BID
-  // the RTL reads the two bits, and only the testbenches use these codes
+  // Bit 1 of the format field selects decimal128 and bit 0 selects BID. Only the testbenches use
+  // these codes, because the RTL reads the two bits.
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [FMT_W-1:0] FMT_D64_DPD = 3'd0;
   localparam logic [FMT_W-1:0] FMT_D64_BID = 3'd1;
@@ -167,7 +166,7 @@ package vdf_pkg;
     PIPE_CVT  = 3'd4
   } pipe_e;
 
-  // flag bit positions, also the status register flag and enable order
+  // flags in status register order
   localparam int FLAG_INVALID = 0;
   localparam int FLAG_DIVZERO = 1;
   localparam int FLAG_OVERFLOW = 2;
@@ -198,7 +197,7 @@ package vdf_pkg;
   localparam int CMP_GT = 2;
   localparam int CMP_UN = 3;
 
-  // operation control, carried from issue to vdf_round
+  // control from issue to round
   typedef struct packed {
     tag_t tag;
     cb_idx_t cb_idx;
@@ -215,7 +214,7 @@ package vdf_pkg;
     logic illegal;
   } ctl_t;
 
-  // issue queue entry, decoded at dispatch
+  // issue queue entry
   typedef struct packed {
     tag_t tag;
     opcode_e op;
@@ -256,7 +255,7 @@ package vdf_pkg;
     data_t raw_b;
   } upk_t;
 
-  // rounding record, from every pipe into vdf_round
+  // rounding record into vdf_round
   typedef struct packed {
     tag_t tag;
     cb_idx_t cb_idx;
@@ -283,14 +282,14 @@ package vdf_pkg;
     logic packed_high;
   } rnd_t;
 
-  // borrowed multiplier pass, an exact 34-by-17-digit product
+  // borrowed pass product
   typedef struct packed {
     tag_t   tag;
     coef_t  a;
     mul_b_t b;
   } pass_t;
 
-  // vdf_round output, written to the CB and reported
+  // vdf_round output
   typedef struct packed {
     tag_t tag;
     cb_idx_t cb_idx;
@@ -312,7 +311,7 @@ package vdf_pkg;
     data_t data;
   } sb_t;
 
-  // LSQ head entry offered to commit
+  // LSQ head entry
   typedef struct packed {
     logic  valid;
     tag_t  tag;
@@ -323,7 +322,7 @@ package vdf_pkg;
     data_t data;
   } lsq_head_t;
 
-  // a is older than b under the in-flight tag window
+  // wrapping tag age compare
   function automatic logic tag_older(tag_t a, tag_t b);
     tag_t diff;
     diff = a - b;
@@ -363,7 +362,7 @@ package vdf_pkg;
     endcase
   endfunction
 
-  // register sources read by each operation
+  // register sources per operation
   function automatic logic [NUM_SRC-1:0] op_sources(opcode_e op);
     case (op)
       OP_ADD, OP_SUB, OP_MUL, OP_DIV, OP_REM, OP_CMPQ, OP_CMPS, OP_MIN, OP_MAX, OP_QUANT,
@@ -390,8 +389,8 @@ package vdf_pkg;
     return kind == KIND_DEC || kind == KIND_PACKED;
   endfunction
 
-  // result format: the format field, or the side named by a conversion opcode
-  // only the decimal128 bit of the format field is read
+  // The result format is the format field, or the side named by a conversion opcode. Only the
+  // decimal128 bit of the format field is read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic op_d128(opcode_e op, logic [FMT_W-1:0] fmt);
     /* verilator lint_on UNUSEDSIGNAL */
@@ -403,8 +402,7 @@ package vdf_pkg;
     endcase
   endfunction
 
-  // grant cycles of the passes that an elementary operation can borrow, bit i for a grant
-  // ELEM_PASS_FIRST + i cycles after its i_valid, over every argument of its function and format
+  // grant cycles of borrowable passes
   function automatic logic [ELEM_PASS_SLOTS-1:0] elem_pass_mask(opcode_e op, logic d128);
     case (op)
       OP_EXP: elem_pass_mask = d128 ? 3'b110 : 3'b010;
