@@ -99,7 +99,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
-| RTL line and branch coverage over every test, counted from the first release of reset, after 52 listed exclusions (1,322 lines and 1,130 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,777 of 2,777), 100% (1,321 of 1,321) | `make coverage` |
+| RTL line and branch coverage over every test, counted from the first release of reset, after 52 listed exclusions (1,321 lines and 1,130 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,777 of 2,777), 100% (1,321 of 1,321) | `make coverage` |
 | cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
@@ -196,7 +196,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset because synthesis folds the hold of the registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load. Other registers without reset could hide the same effect on paths that the gate-level test does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` takes 1,500 s (25.0 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit 9be4032 with three layout jobs running beside it (load average 9 to 19): lint 26 s, elab 36 s, test 480 s, coverage 8 s, formal 111 s, formal-sim 18 s, mutants 407 s and accuracy 414 s. Restricted to 2 cores (`taskset`), `make test` alone took 745 s in a fresh clone with an empty HOME on commit 74d3368, whose tests are those of commit 9be4032 less `top_elem_forward` and the new remainder and elementary-bound checks, with two layout jobs beside it (load average 9 to 13). Its two cores were busy 97% of that time, so the remaining cost is the compile and simulation of the top-level testbench. The whole of `.ci/run` on 2 cores was last measured on commit f2bf189, at 3,016 s (50.3 minutes): lint 29 s, elab 35 s, test 677 s, coverage 4 s, formal 98 s, formal-sim 28 s, mutants 1,010 s and accuracy 1,135 s. That is inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
+- `.ci/run` takes 1,500 s (25.0 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit 9be4032 with three layout jobs running beside it (load average 9 to 19): lint 26 s, elab 36 s, test 480 s, coverage 8 s, formal 111 s, formal-sim 18 s, mutants 407 s and accuracy 414 s. Restricted to 2 cores (`taskset`), it took 2,901 s (48.4 minutes) in a fresh clone with an empty HOME on commit c610f07, whose RTL and tests are those of commit 9be4032 with comments cut, beside three layout jobs on the other six cores (load average 15 to 18): lint 26 s, elab 36 s, test 677 s, coverage 3 s, formal 106 s, formal-sim 26 s, mutants 1,036 s and accuracy 991 s. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The top-level testbench accepts the status register before a trap for one cycle after `o_trap_valid`, and a status change in the cycle after the trap report, although the unit records the trap cause and tag at the commit edge. A status update one cycle late at a trap would pass these checks.
