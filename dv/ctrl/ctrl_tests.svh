@@ -1251,17 +1251,21 @@
       value = '0;
       value[SR_ENABLES_LSB+flag] = 1'b1;
       add_new(mk_op(OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 0, 0, 0, 0, value));
-      for (int k = 0; k < 40; k++)
-      add_new(mk_op(
-              k % 2 != 0 ? OP_FMA : OP_SUB,
-              3'(k % 4),
-              RM_TIES_EVEN,
-              k % 8,
-              (k + 1) % 8,
-              (k + 2) % 8,
-              k % 8
-              ));
-      wait_drain();
+
+      // the modelled flags follow the operand values, so a batch can raise none
+      for (int batch = 0; batch < 8 && cov_cause[flag+1] == 0; batch++) begin
+        for (int k = 0; k < 40; k++)
+        add_new(mk_op(
+                k % 2 != 0 ? OP_FMA : OP_SUB,
+                3'(k % 4),
+                RM_TIES_EVEN,
+                k % 8,
+                (k + 1) % 8,
+                (k + 2) % 8,
+                k % 8
+                ));
+        wait_drain();
+      end
       check(cov_cause[flag+1] > 0, $sformatf("a trap with cause %0d was taken", flag + 1));
     end
     add_new(mk_op(OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 0, 0, 0, 0, '0));
