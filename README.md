@@ -192,6 +192,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes, which also go unused when the argument needs fewer passes.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves, because the LSQ allocates entries at its tail in program order and counts them from its head, which stays on the oldest entry that has not left.
 - Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
+- Under roundTiesToEven an elementary result can round to the neighbour of the correctly rounded one when the exact value lies within 7e-6 ulp of a midpoint, the error bound of vdf_elem that the microarchitecture manual derives (*Elementary function numerics*, *Error bounds*). `make accuracy` finds no such result, but `unit_elem` run on fresh vector seeds found two, both decimal128 exp of small negative arguments, where exp lies next to a midpoint: exp(-97E-17) returned 9999999999999990300000000000004705E-34 for 9999999999999990300000000000004704E-34, and exp(-5E-17) returned 9999999999999999500000000000000013E-34 for 9999999999999999500000000000000012E-34. Both results are faithful.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset because synthesis folds the hold of the registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load. Other registers without reset could hide the same effect on paths that the gate-level test does not reach.
