@@ -30,6 +30,8 @@ class vdf_core;
   int                             commit_skip_percent;
   int                             flush_permille;
   int                             junk_load_percent;
+  int                             flush_data_percent;
+  int                             dispatch_data_percent;
   int                             upper_junk_percent            = 30;
   int                             trap_flush_wait_max           = 3;
   int                             watchdog_limit                = 3000;
@@ -47,6 +49,8 @@ class vdf_core;
   vdf_instr                       plan_load;
   bit                             plan_junk_load;
   tag_t                           plan_junk_tag;
+  vdf_instr                       plan_drop_load;
+  bit                             plan_drop_flush;
   vdf_instr                       plan_commit            [  $];
   bit                             plan_flush;
   tag_t                           plan_flush_tag;
@@ -97,6 +101,14 @@ class vdf_core;
   longint                         load_accepts;
   longint                         open_reads;
   longint                         queued_checks;
+
+  // load data that the unit must drop
+  int                             flush_drop_offers;
+  int                             dispatch_drop_offers;
+  bit                             flush_drop_check;
+  tag_t                           flush_drop_tag;
+  bit                             reuse_watch            [128];
+  vdf_instr                       reused                 [  $];
 
   // faithful elementary results: the operation's direction, then toward +inf and -inf
   typedef struct packed {
@@ -259,6 +271,10 @@ class vdf_core;
       next_tag++;
       next_seq++;
       live[ins.tag] = ins;
+      if (reuse_watch[ins.tag]) begin
+        reuse_watch[ins.tag] = 1'b0;
+        reused.push_back(ins);
+      end
       pending.push_back(ins);
     end
   endfunction
@@ -397,8 +413,32 @@ class vdf_core;
     return plan_flush && tag_older(plan_flush_tag, tag);
   endfunction
 
+  // Data that the unit must drop goes first: the data of a waiting load in the cycle of the flush
+  // that removes it, or of a load in its dispatch cycle. Each knob is tested before it draws a random
+  // number, so that the stimulus of other tests does not change.
+  function bit plan_dropped_data();
+    vdf_instr removed[$];
+    if (flush_data_percent > 0 && plan_flush && vdf_stimulus::chance(flush_data_percent)) begin
+      foreach (inflight[i])
+      if (inflight[i].lane == LANE_LOAD && !inflight[i].data_sent && flushed_now(inflight[i].tag))
+        removed.push_back(inflight[i]);
+      if (removed.size() > 0) begin
+        plan_drop_load  = removed[$urandom_range(removed.size()-1)];
+        plan_drop_flush = 1'b1;
+        return 1'b1;
+      end
+    end
+    if (dispatch_data_percent == 0 || plan_mem == null || plan_mem.lane != LANE_LOAD) return 1'b0;
+    if (!vif.mem_ready || flushed_now(plan_mem.tag)) return 1'b0;
+    if (!vdf_stimulus::chance(dispatch_data_percent)) return 1'b0;
+    plan_drop_load  = plan_mem;
+    plan_drop_flush = 1'b0;
+    return 1'b1;
+  endfunction
+
   function void plan_load_data();
     vdf_instr ready[$];
+    if (plan_dropped_data()) return;
     foreach (inflight[i]) begin
       vdf_instr ins = inflight[i];
       if (ins.lane == LANE_LOAD && !ins.data_sent && ins.data_due <= cycle && !flushed_now(ins.tag))
@@ -473,6 +513,7 @@ class vdf_core;
     plan_mem = null;
     plan_load = null;
     plan_junk_load = 1'b0;
+    plan_drop_load = null;
     plan_commit.delete();
     plan_flush = 1'b0;
 
@@ -522,8 +563,11 @@ class vdf_core;
     end
 
     // a 64-bit load may carry junk above bit 63
-    vif.ld_valid = plan_load != null || plan_junk_load;
-    if (plan_load != null) begin
+    vif.ld_valid = plan_load != null || plan_junk_load || plan_drop_load != null;
+    if (plan_drop_load != null) begin
+      vif.ld_tag  = plan_drop_load.tag;
+      vif.ld_data = ~plan_drop_load.image;
+    end else if (plan_load != null) begin
       vif.ld_tag  = plan_load.tag;
       vif.ld_data = plan_load.image;
       if (!plan_load.wide)
@@ -675,6 +719,7 @@ class vdf_core;
     observe_dispatch();
     observe_reports();
     observe_load_data();
+    observe_dropped_data();
     observe_trap();
     observe_commits();
     observe_stores();
@@ -707,6 +752,7 @@ class vdf_core;
       spec.reset();
       trap_pending = 1'b0;
       expect_trap = 1'b0;
+      flush_drop_check = 1'b0;
       status_grace = 1'b0;
       request_flush_valid = 1'b0;
       base_tag = next_tag - 1;
@@ -874,6 +920,35 @@ class vdf_core;
       plan_load.data_sent  = 1'b1;
       plan_load.data_cycle = cycle;
       note_progress();
+    end
+  endfunction
+
+  function void observe_dropped_data();
+    if (flush_drop_check) begin
+      flush_drop_check = 1'b0;
+      if (vif.ldc_valid && vif.ldc_tag == flush_drop_tag)
+        fail($sformatf(
+             "load report for tag %0d, whose data came in the flush cycle that removed it",
+             flush_drop_tag
+             ));
+      else pass();
+    end
+    if (plan_drop_load == null) return;
+    trace($sformatf(
+          "load data tag %0d to be dropped (%0s)",
+          plan_drop_load.tag,
+          plan_drop_flush ? "flushed" : "dispatched"
+          ));
+    note_progress();
+    if (plan_drop_flush) begin
+      flush_drop_offers++;
+      flush_drop_check = 1'b1;
+      flush_drop_tag = plan_drop_load.tag;
+      reuse_watch[plan_drop_load.tag] = 1'b1;
+    end else begin
+      dispatch_drop_offers++;
+      plan_drop_load.early_data_sent  = 1'b1;
+      plan_drop_load.early_data_cycle = cycle;
     end
   endfunction
 

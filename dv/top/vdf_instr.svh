@@ -54,6 +54,8 @@ class vdf_instr;
   bit                   check_queued;
   bit                   data_sent;
   longint               data_cycle;
+  bit                   early_data_sent;
+  longint               early_data_cycle;
   longint               data_due;
   bit                   committed;
   longint               commit_cycle;
