@@ -252,6 +252,7 @@ class vdf_tests;
       "throughput": test_throughput();
       "one": test_one();
       "stress": test_stress();
+      "edges": test_edges();
       default: begin
         bit found = 1'b0;
         run_mul_test(found);
@@ -1151,5 +1152,6 @@ class vdf_tests;
   `include "vdf_tests_forward.svh"
   `include "vdf_tests_worst.svh"
   `include "vdf_tests_stress.svh"
+  `include "vdf_tests_edges.svh"
 
 endclass
