@@ -36,6 +36,9 @@ class vdf_core;
   int                             trap_flush_wait_max           = 3;
   int                             watchdog_limit                = 3000;
 
+  // a remainder at the largest exponent difference takes up to 12,327 cycles in vdf_div
+  localparam int REMAINDER_WATCHDOG = 15000;
+
   // results
   int                             passed;
   int                             failed;
@@ -169,6 +172,18 @@ class vdf_core;
   function bit busy();
     return upcoming.size() > 0 || pending.size() > 0 || inflight.size() > 0 || store_out.size() > 0 ||
         trap_pending || expect_trap;
+  endfunction
+
+  function int progress_limit();
+    return remainder_in_flight() && watchdog_limit < REMAINDER_WATCHDOG ? REMAINDER_WATCHDOG :
+        watchdog_limit;
+  endfunction
+
+  function bit remainder_in_flight();
+    foreach (inflight[i])
+    if (inflight[i].on_op_lane() && inflight[i].opcode == OP_REM && !inflight[i].reported)
+      return 1'b1;
+    return 1'b0;
   endfunction
 
   // The register file is undefined after reset, so every register is loaded again. A status read
@@ -401,7 +416,10 @@ class vdf_core;
       trim_commits();
       return;
     end
-    if (flush_permille > 0 && $urandom_range(999) < flush_permille) plan_flush_tag_random();
+    // Random flushes skip a remainder in flight, because one that runs for thousands of cycles
+    // would otherwise be flushed and replayed without end. The draw stays, to keep the stream.
+    if (flush_permille > 0 && $urandom_range(999) < flush_permille && !remainder_in_flight())
+      plan_flush_tag_random();
   endfunction
 
   // a flush tag must not be older than a committed tag, nor beyond the youngest tag given out
@@ -725,10 +743,10 @@ class vdf_core;
     observe_stores();
     observe_flush();
     observe_probes();
-    if (busy() && cycle - last_progress > longint'(watchdog_limit)) begin
+    if (busy() && cycle - last_progress > longint'(progress_limit())) begin
       fail($sformatf(
            "no progress for %0d cycles: %0d pending, %0d in flight, %0d stores, oldest %0s",
-           watchdog_limit,
+           progress_limit(),
            pending.size(),
            inflight.size(),
            store_out.size(),
