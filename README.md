@@ -199,7 +199,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset because synthesis folds the hold of the registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load. Other registers without reset could hide the same effect on paths that the gate-level test does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` takes 1,649 s (27.5 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit e8b5f54 with four or five layout jobs running beside it (load average 10 to 22): lint 25 s, elab 34 s, test 584 s, coverage 4 s, formal 81 s, formal-sim 15 s, mutants 374 s and accuracy 532 s. Restricted to 2 cores (`taskset`), it took 2,901 s (48.4 minutes) in a fresh clone with an empty HOME on commit c610f07, whose RTL is that of this tree and whose tests are those of this tree less `top_edges` and the seven tests on added seeds, beside three layout jobs on the other six cores (load average 15 to 18): lint 26 s, elab 36 s, test 677 s, coverage 3 s, formal 106 s, formal-sim 26 s, mutants 1,036 s and accuracy 991 s. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
+- `.ci/run` takes 1,649 s (27.5 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit e8b5f54 with four or five layout jobs running beside it (load average 10 to 22): lint 25 s, elab 34 s, test 584 s, coverage 4 s, formal 81 s, formal-sim 15 s, mutants 374 s and accuracy 532 s. Restricted to 2 cores (`taskset`), it took 2,901 s (48.4 minutes) in a fresh clone with an empty HOME on commit c610f07, whose RTL is that of this tree and whose testbench lacks `top_edges`, the six tests on added seeds, the repeated batch of `ctrl_illegal` and the remainder rule of the top-level core model, beside three layout jobs on the other six cores (load average 15 to 18): lint 26 s, elab 36 s, test 677 s, coverage 3 s, formal 106 s, formal-sim 26 s, mutants 1,036 s and accuracy 991 s. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The RTL repeats some helpers and constants across modules instead of taking them from a package (`flushed`, `lead_zeros`, `nines_complement`, `B_DIGITS`, `PACKED_LOW_DIGITS`), `COUNT_W` and `SHIFT_W` have different values in different packages, the hold width, the BID select width and the field positions of the encodings are written as literals in places, and vdf_add and vdf_elem hold about 660 lines of logic each, above the 600 at which a module is split. None of this changes a result, and it is left so that the laid-out partitions keep their sources.
 - `rtl/gen_vdf_elem_pkg.py` formats its output with Verible only when Verible is on the path, and no check regenerates the committed tables and compares them.
