@@ -178,7 +178,7 @@ vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29
 | vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 |
 | vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. The other partitions added at most 1,108 hold buffers, far below either limit, so the limit does not change their layouts.
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
 
 ## Known issues
 
