@@ -157,7 +157,7 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 | vdf_elem_glue | 1 | 9,715 | 530 | 47 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. vdf_lsq ran on commit 010bf5f and is routed, but misses setup at the slow corner (see the known issues). The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -178,8 +178,9 @@ vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29
 | vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 |
 | vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 |
 | vdf_unpack_convert | 5d7d4a8 | 26,412 | 3,398 | 52% | 154 | 44 | 1,038 | 45 | 0 at both corners | 0 | 0 |
+| vdf_lsq | 010bf5f | 33,322 | 4,017 | 52% | -8 | 42 | 521 | 53 | -44 at WC, 0 at BC | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_unpack_convert took 78 minutes, three or four at a time beside a CI job (load average 9 to 22). vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_unpack_convert took 78 minutes and vdf_lsq about 4 hours 10 minutes in two runs, three or four at a time beside a CI job (load average 9 to 22). vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
 
 ## Known issues
 
@@ -187,7 +188,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format, a remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1). Without it the drawn remainders of that test reach 22 and 40 cycles.
-- `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane, vdf_glue, vdf_issue, vdf_unpack_glue, vdf_div, vdf_elem_final, vdf_regfile_slice, vdf_elem_glue, vdf_elem_log, vdf_mul_subtree, vdf_elem_prod, vdf_mul_sum and vdf_unpack_convert, each routed with no DRC violation and no negative slack at either corner. vdf_lsq, vdf_mul_glue, vdf_retire_glue and vdf_elem_iter have not been laid out to the end, because a partition of 10,000 to 35,000 cells takes half an hour to four hours here and at most three fit in memory at once. Their best figures are the synthesis slacks of the tables above, each met at both corners.
+- `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane, vdf_glue, vdf_issue, vdf_unpack_glue, vdf_div, vdf_elem_final, vdf_regfile_slice, vdf_elem_glue, vdf_elem_log, vdf_mul_subtree, vdf_elem_prod, vdf_mul_sum and vdf_unpack_convert, each routed with no DRC violation and no negative slack at either corner. vdf_mul_glue, vdf_retire_glue and vdf_elem_iter have not been laid out to the end, because a partition of 10,000 to 35,000 cells takes half an hour to four hours here and at most three fit in memory at once. Their best figures are the synthesis slacks of the tables above, each met at both corners.
+- vdf_lsq is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 8 ps (44 ps in total over 14 outputs) on the paths from `i_src_tag` through the search for the youngest older load to `o_lsq_sb`. These paths run from port to port, so the SDC of `make synth` leaves them 40% of the period after the input and output delays. In the joined netlists of `make synth` they run from registers of vdf_issue back into vdf_issue and meet setup, as every path of the block does with at least 89 ps, but a partition must close alone. The fix belongs in the RTL, for example a mask of the entries allocated before the operation's dispatch in place of the tag-age compare of each entry.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
