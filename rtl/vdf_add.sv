@@ -18,14 +18,12 @@ module vdf_add
   localparam int SUM_DIGITS = RND_DIGITS;
   localparam int SUM_W = RCOEF_W;
   localparam int PAD_W = SUM_W - COEF_W;
-  localparam int LZ_W = 6;
   localparam int SHIFT_W = 6;
   localparam int DIST_W = 7;
   localparam int DIST_MAX = 2 * SUM_DIGITS;
   localparam int WINDOW_D64 = DIGITS_D64 + 2;
   localparam int CMP_W = 4;
 
-  localparam logic [LZ_W-1:0] LZ_ZERO = LZ_W'(DIGITS);
 
   function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
     logic [LZ_W-1:0] count;
@@ -386,7 +384,6 @@ module vdf_add
   logic lo_sticky;
 
   vdf_align #(
-      .LZ_W   (LZ_W),
       .SHIFT_W(SHIFT_W),
       .DIST_W (DIST_W)
   ) u_align (

@@ -1,7 +1,6 @@
 module vdf_align
   import vdf_pkg::*;
 #(
-    parameter int LZ_W    = 6,
     parameter int SHIFT_W = 6,
     parameter int DIST_W  = 7
 ) (

@@ -16,8 +16,6 @@ module vdf_cvt
     output rnd_t o_rnd
 );
 
-  localparam int PACKED_LOW_DIGITS = 31;
-  localparam int PACKED_HIGH_DIGITS = DIGITS - PACKED_LOW_DIGITS;
   localparam int PACKED_HIGH_W = 4 * PACKED_HIGH_DIGITS;
   localparam int STAGES = CVT_LAT;
 

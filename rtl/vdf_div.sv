@@ -21,7 +21,6 @@ module vdf_div
     output rnd_t o_rnd
 );
 
-  localparam logic [LZ_W-1:0] LZ_ZERO = LZ_W'(DIGITS);
   localparam int ROOT_MIN = 10;
   localparam int ROOT_MAX = 99;
   localparam int ROOT_W = 7;

@@ -13,7 +13,6 @@ package vdf_div_pkg;
   localparam int ESTIMATE_W = 18;
   localparam int DIGIT_MAX = 9;
   localparam int COUNT_W = 14;
-  localparam int LZ_W = 6;
   localparam int WIDE_EXP_W = EXP_W + 2;
   localparam int COLUMN_W = 6;
 

@@ -32,7 +32,6 @@ module vdf_elem
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
-  localparam int LZ_W = 6;
   localparam int INDEX_W = 7;
   localparam int B_DIGITS = ELEM_R_A_FRAC + 5;
   localparam int B_BITS = 4 * B_DIGITS;

@@ -28,7 +28,6 @@ module vdf_elem_arg
     output logic   [INDEX_W-1:0] o_log_sigma
 );
 
-  localparam int LZ_W = 6;
   localparam int K_DIGITS = 5;
   localparam int HUGE_ADJ = 4;
   localparam int BIG_EXP = 20000;

@@ -36,6 +36,14 @@ package vdf_pkg;
   localparam int QMAX_D128 = 6111;
   localparam int QMIN_D128 = -6176;
 
+  // leading zero count of a coefficient, and the widest BCD field of the pipes
+  localparam int LZ_W = 6;
+  localparam int BCD_WIDE_DIGITS = 2 * DIGITS + 2;
+
+  // packed decimal register pair
+  localparam int PACKED_LOW_DIGITS = 31;
+  localparam int PACKED_HIGH_DIGITS = DIGITS - PACKED_LOW_DIGITS;
+
   // latencies in cycles
   localparam int ISSUE_LAT = 1;
   localparam int UNPACK_LAT = 2;
@@ -85,6 +93,10 @@ package vdf_pkg;
   typedef logic [FLAG_W-1:0] flags_t;
   typedef logic [MUL_B_DIGITS*4-1:0] mul_b_t;
   typedef logic [PROD_DIGITS*4-1:0] prod_t;
+  typedef logic [LZ_W-1:0] lz_t;
+  typedef logic [BCD_WIDE_DIGITS*4-1:0] bcd_wide_t;
+
+  localparam lz_t LZ_ZERO = LZ_W'(DIGITS);
 
   typedef enum logic [OPC_W-1:0] {
     OP_ADD = 6'h00,
@@ -327,6 +339,27 @@ package vdf_pkg;
     tag_t diff;
     diff = a - b;
     return diff[TAG_W-1];
+  endfunction
+
+  // a stage is dropped when the flush tag is older than its operation
+  function automatic logic flushed(logic flush_valid, tag_t flush_tag, tag_t tag);
+    return flush_valid && tag_older(flush_tag, tag);
+  endfunction
+
+  function automatic lz_t lead_zeros(coef_t coef);
+    lz_t count;
+    count = LZ_ZERO;
+    for (int i = 0; i < DIGITS; i++) begin
+      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
+    end
+    return count;
+  endfunction
+
+  // callers take the low digits of their own width
+  function automatic bcd_wide_t nines_complement(bcd_wide_t value);
+    bcd_wide_t result;
+    for (int i = 0; i < BCD_WIDE_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
+    return result;
   endfunction
 
   function automatic logic fmt_legal(logic [FMT_W-1:0] fmt);

@@ -19,8 +19,6 @@ module vdf_round_int
     output logic   o_negate
 );
 
-  localparam int PACKED_LOW_DIGITS = 31;
-  localparam int PACKED_HIGH_DIGITS = DIGITS - PACKED_LOW_DIGITS;
 
   // largest magnitudes, in BCD
   localparam bcd_t UNSIGNED_MAX = bcd_t'(80'h18446744073709551615);
