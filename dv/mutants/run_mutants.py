@@ -12,14 +12,15 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+PLANTED = os.path.join(ROOT, "dv", "mutants", "planted.tsv")
 RESULT = re.compile(r"^(\S+): (\d+) passed, (\d+) failed\s*$", re.M)
 # a failed check as each testbench prints it: top level, control and unit testbenches
 FAILED_CHECK = re.compile(r"^(\[\d+\] |tb_\w+: )?FAIL ")
 RUN_TIMEOUT = 1200
 
 
-def load_rows():
-    with open(TABLE) as handle:
+def load_rows(table=TABLE):
+    with open(table) as handle:
         return [(number, line.rstrip("\n").split("\t")) for number, line in enumerate(handle, 1)
                 if line.strip() and not line.startswith("#")]
 
@@ -32,6 +33,13 @@ def row_error(row, commands):
         return None if len(row) > 6 and row[6] else "waiver without a reason"
     if row[5].startswith("eqy "):
         return None if len(row[5].split()) == 2 else "expected eqy and one module"
+    return None if row[5] in commands else f"no test {row[5]} in dv/tests.txt"
+
+
+# every planted bug names a test of dv/tests.txt, which must fail on it
+def planted_error(row, commands):
+    if len(row) != 6 or not all(row) or not row[2].isdigit() or not re.fullmatch(r"P\d{2,}", row[0]):
+        return "expected id P01, P02, ..., file, line, old text, new text and test"
     return None if row[5] in commands else f"no test {row[5]} in dv/tests.txt"
 
 
@@ -194,19 +202,31 @@ def main():
     rows = load_rows()
     errors = [f"{os.path.relpath(TABLE, ROOT)}:{number}: {row_error(row, commands)}"
               for number, row in rows if row_error(row, commands)]
+    planted = [(number, row) for number, row in load_rows(PLANTED) if not args.ids or row[0] in args.ids]
+    errors += [f"{os.path.relpath(PLANTED, ROOT)}:{number}: {planted_error(row, commands)}"
+               for number, row in planted if planted_error(row, commands)]
+    if not args.ids and not planted:
+        errors.append(f"{os.path.relpath(PLANTED, ROOT)}: no rows")
     if errors:
         print("\n".join(errors))
         return 1
-    rows = [row for _, row in rows if not args.ids or row[0] in args.ids]
+    planted_ids = {row[0] for _, row in planted}
+    rows = [row for _, row in rows if not args.ids or row[0] in args.ids] + [row for _, row in planted]
 
     # the proofs and the builds of the top-level testbench are the longest, so they start first
     rows.sort(key=lambda row: 0 if row[5].startswith("eqy ") else 1 if commands.get(row[5], ("",))[0] == "top-tb" else 2)
     descriptor, makeflags = job_server(build, args.jobs)
-    passed = failed = waived = 0
+    passed = failed = waived = caught = missed = 0
     with ThreadPoolExecutor(args.jobs) as pool:
         for (ident, verdict), row in zip(pool.map(lambda row: run_one(row, commands, main_build, build, makeflags), rows), rows):
+            if ident in planted_ids:
+                verdict = verdict.replace("killed", "caught", 1) if verdict.startswith("killed") else "missed, " + verdict
             print(f"{ident} {row[1]}:{row[2]} {row[5] if row[5] != 'waived' else ''}: {verdict}", flush=True)
-            if verdict.startswith("waived"):
+            if verdict.startswith("caught"):
+                caught += 1
+            elif verdict.startswith("missed"):
+                missed += 1
+            elif verdict.startswith("waived"):
                 waived += 1
             elif verdict.startswith("killed") or verdict == "equivalent (eqy)":
                 passed += 1
@@ -217,7 +237,8 @@ def main():
         print(f"more than two mutants are waived ({waived})")
         failed += 1
     print(f"mutants: {passed} passed, {failed} failed, {waived} skipped")
-    return 0 if rows and not failed else 1
+    print(f"planted bugs: {caught} caught, {missed} missed")
+    return 0 if rows and not failed and not missed else 1
 
 
 if __name__ == "__main__":
