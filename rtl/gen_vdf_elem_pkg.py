@@ -421,18 +421,19 @@ def main():
     parser.add_argument("--rtl", default=str(Path(__file__).parent),
                         help="folder of the package and the table modules")
     args = parser.parse_args()
+
+    # the files are formatted as the rest of the RTL, and make lint compares them byte for byte
+    formatter = shutil.which("verible-verilog-format")
+    if not formatter:
+        raise SystemExit("gen_vdf_elem_pkg: verible-verilog-format not found")
+
     folder = Path(args.rtl)
     paths = [folder / "vdf_elem_pkg.sv"]
     paths[0].write_text(render_package())
     for name, text in render_tables().items():
         paths.append(folder / f"{name}.sv")
         paths[-1].write_text(text)
-    # the files are formatted as the rest of the RTL
-    formatter = shutil.which("verible-verilog-format")
-    if formatter:
-        subprocess.run([formatter, "--inplace", *map(str, paths)], check=True)
-    else:
-        print("gen_vdf_elem_pkg: verible-verilog-format not found, files left unformatted")
+    subprocess.run([formatter, "--inplace", *map(str, paths)], check=True)
 
 
 if __name__ == "__main__":
