@@ -20,6 +20,14 @@ module vdf_issue
     input logic i_flush_valid,
     input tag_t i_flush_tag,
 
+    // memory lane and LSQ occupancy
+    input logic      i_mem_valid,
+    input logic      i_mem_store,
+    input tag_t      i_mem_tag,
+    input logic      i_lsq_ready,
+    input lsq_idx_t  i_lsq_tail,
+    input lsq_mask_t i_lsq_loads,
+
     // CB allocation
     input  logic    i_cb_room,
     input  cb_idx_t i_cb_tail,
@@ -33,26 +41,26 @@ module vdf_issue
     input  int_t    i_status,
 
     // operand select
-    output reg_t  [NUM_SRC-1:0] o_src_reg,
-    output tag_t                o_src_tag,
-    input  data_t [NUM_SRC-1:0] i_rf_data,
-    input  sb_t   [NUM_SRC-1:0] i_cb_sb,
-    input  sb_t   [NUM_SRC-1:0] i_lsq_sb,
-    input  logic                i_res_valid,
+    output reg_t      [NUM_SRC-1:0] o_src_reg,
+    output lsq_mask_t               o_src_older,
+    input  data_t     [NUM_SRC-1:0] i_rf_data,
+    input  sb_t       [NUM_SRC-1:0] i_cb_sb,
+    input  sb_t       [NUM_SRC-1:0] i_lsq_sb,
+    input  logic                    i_res_valid,
     // only the tag and data of the round output are bypassed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  res_t                i_res,
+    input  res_t                    i_res,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                i_ld_valid,
-    input  tag_t                i_ld_tag,
-    input  data_t               i_ld_data,
+    input  logic                    i_ld_valid,
+    input  tag_t                    i_ld_tag,
+    input  data_t                   i_ld_data,
 
     // to vdf_unpack
-    output logic                o_iss_valid,
-    output ctl_t                o_iss_ctl,
-    output data_t [NUM_SRC-1:0] o_iss_opnd,
-    output logic                o_iss_bid_en,
-    output logic  [        1:0] o_iss_bid_sel,
+    output logic                  o_iss_valid,
+    output ctl_t                  o_iss_ctl,
+    output data_t [  NUM_SRC-1:0] o_iss_opnd,
+    output logic                  o_iss_bid_en,
+    output logic  [BID_SEL_W-1:0] o_iss_bid_sel,
 
     // late results and borrowed passes
     input  logic i_div_req,
@@ -68,9 +76,15 @@ module vdf_issue
 
   localparam int PTR_W = $clog2(IQ_DEPTH);
 
+  // source slots and format bits
+  localparam int SRC_B = 1;
+  localparam int SRC_C = 2;
+  localparam int FMT_D128_BIT = 1;
+  localparam int FMT_BID_BIT = 0;
+
   // issue queue and head copy
   logic      [ IQ_DEPTH-1:0] iq_valid_r;
-  iq_entry_t                 iq_entry_r    [IQ_DEPTH];
+  iq_entry_t                 iq_entry_r     [IQ_DEPTH];
   logic      [    PTR_W-1:0] rd_ptr_r;
   logic                      head_valid_r;
   iq_entry_t                 head_entry_r;
@@ -83,6 +97,8 @@ module vdf_issue
   logic                      in_wide_bid;
   logic                      in_int_bid;
   logic      [BID_SEL_W-1:0] in_bid_last;
+  logic                      in_same_load;
+  lsq_mask_t                 in_older_loads;
   iq_entry_t                 in_entry;
   logic                      in_flushed;
   logic                      accept;
@@ -99,6 +115,7 @@ module vdf_issue
   logic                      write_next;
   logic                      next_valid;
   iq_entry_t                 next_entry;
+  iq_entry_t                 entry_held     [IQ_DEPTH];
 
   // operand select
   logic      [  NUM_SRC-1:0] src_ready;
@@ -109,7 +126,7 @@ module vdf_issue
   logic                      head_flushed;
   logic                      head_multi;
   logic                      head_free;
-  logic      [          2:0] head_hold;
+  logic      [   HOLD_W-1:0] head_hold;
   logic                      late_stall;
   logic                      bid_busy_r;
   logic      [BID_SEL_W-1:0] bid_step_r;
@@ -134,14 +151,26 @@ module vdf_issue
     in_illegal = !op_legal(i_op_opcode) || !fmt_legal(i_op_format) || !rmode_legal(i_op_round) ||
         (in_op == OP_SR_WRITE && i_op_int[SR_RMODE_LSB+:RND_W] > RND_W'(RM_ZERO));
     in_used = in_illegal ? '0 : op_sources(in_op);
-    in_wide_bid = !in_illegal && i_op_format[1] && i_op_format[0] && in_used != '0;
+    in_wide_bid = !in_illegal && i_op_format[FMT_D128_BIT] && i_op_format[FMT_BID_BIT] &&
+        in_used != '0;
     in_int_bid = !in_illegal && (in_op == OP_CVT_FROM_S64 || in_op == OP_CVT_FROM_U64);
-    if (in_wide_bid && in_used[2]) begin
-      in_bid_last = BID_SEL_W'(2);
-    end else if (in_wide_bid && in_used[1]) begin
-      in_bid_last = BID_SEL_W'(1);
+    if (in_wide_bid && in_used[SRC_C]) begin
+      in_bid_last = BID_SEL_W'(SRC_C);
+    end else if (in_wide_bid && in_used[SRC_B]) begin
+      in_bid_last = BID_SEL_W'(SRC_B);
     end else begin
       in_bid_last = '0;
+    end
+  end
+
+  // LSQ loads older than the operation
+  // A load flushed in this cycle is never older than an operation that the flush keeps, so the
+  // memory lane is taken without its flush check.
+  always_comb begin
+    in_same_load   = i_mem_valid && i_lsq_ready && !i_mem_store && tag_older(i_mem_tag, i_op_tag);
+    in_older_loads = i_lsq_loads;
+    if (in_same_load) begin
+      in_older_loads[i_lsq_tail] = 1'b1;
     end
   end
 
@@ -156,14 +185,15 @@ module vdf_issue
     in_entry.illegal = in_illegal;
     in_entry.d128 = !in_illegal && op_d128(in_op, i_op_format);
     in_entry.bid = !in_illegal && op_bid(in_op, i_op_format);
-    in_entry.src_d128 = !in_illegal && i_op_format[1];
-    in_entry.src_bid = !in_illegal && i_op_format[0];
+    in_entry.src_d128 = !in_illegal && i_op_format[FMT_D128_BIT];
+    in_entry.src_bid = !in_illegal && i_op_format[FMT_BID_BIT];
     in_entry.status = !in_illegal && (in_op == OP_SR_READ || in_op == OP_SR_WRITE);
     in_entry.dst_en = !in_illegal && op_writes_dst(in_op);
     in_entry.kind = in_illegal ? KIND_NONE : op_kind(in_op);
     in_entry.pipe = in_illegal ? PIPE_ADD : op_pipe(in_op);
     in_entry.bid_en = in_wide_bid || in_int_bid;
     in_entry.bid_last = in_bid_last;
+    in_entry.older_loads = in_older_loads;
   end
 
   assign in_flushed = i_flush_valid && tag_older(i_flush_tag, i_op_tag);
@@ -205,10 +235,25 @@ module vdf_issue
     $error("IQ_DEPTH must be a power of two");
   end
 
+  // The LSQ load vector is registered, so a freed load leaves the sets one cycle after it is
+  // freed. That is no later than the cycle its entry is reused, and the LSQ ignores it meanwhile.
+  function automatic iq_entry_t clear_freed(iq_entry_t entry, lsq_mask_t loads);
+    clear_freed = entry;
+    clear_freed.older_loads = entry.older_loads & loads;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      entry_held[i] = clear_freed(iq_entry_r[i], i_lsq_loads);
+    end
+  end
+
   for (genvar i = 0; i < IQ_DEPTH; i++) begin : g_entry
     always_ff @(posedge i_clk) begin
       if (write_onehot[i]) begin
         iq_entry_r[i] <= in_entry;
+      end else begin
+        iq_entry_r[i] <= entry_held[i];
       end
     end
   end
@@ -218,7 +263,7 @@ module vdf_issue
   assign write_head = accept && wr_ptr == rd_ptr_r;
   assign write_next = accept && wr_ptr == next_ptr;
   assign next_valid = kept[next_ptr] || write_next;
-  assign next_entry = write_next ? in_entry : iq_entry_r[next_ptr];
+  assign next_entry = write_next ? in_entry : entry_held[next_ptr];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,12 +280,14 @@ module vdf_issue
       head_entry_r <= next_entry;
     end else if (write_head) begin
       head_entry_r <= in_entry;
+    end else begin
+      head_entry_r <= clear_freed(head_entry_r, i_lsq_loads);
     end
   end
 
   // operand select
-  assign o_src_reg = head_entry_r.src;
-  assign o_src_tag = head_entry_r.tag;
+  assign o_src_reg   = head_entry_r.src;
+  assign o_src_older = head_entry_r.older_loads;
 
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_src
     vdf_operand_select u_select (
@@ -422,13 +469,44 @@ module vdf_issue
   // converter steps in order
   a_bid_sources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid_r |-> head_entry_r.used inside {3'b000, 3'b001, 3'b011, 3'b111});
+    head_valid_r |-> (head_entry_r.used & (head_entry_r.used + 1'b1)) == '0);
   a_bid_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bid_busy_r |-> head_valid_r && head_multi && bid_step_r <= head_entry_r.bid_last);
   a_bid_started_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue_fire && !bid_busy_r) |-> sources_ready && !head_multi);
+
+  // older-load sets against the LSQ tags that the memory lane wrote
+  tag_t      lsq_tag_r      [LSQ_DEPTH];
+  lsq_mask_t loads_before_r;
+
+  always_ff @(posedge i_clk) begin
+    loads_before_r <= i_lsq_loads;
+    if (i_mem_valid && i_lsq_ready && !flushed(i_flush_valid, i_flush_tag, i_mem_tag)) begin
+      lsq_tag_r[i_lsq_tail] <= i_mem_tag;
+    end
+  end
+
+  for (genvar e = 0; e < IQ_DEPTH; e++) begin : g_older_check
+    lsq_mask_t tag_ahead;
+
+    always_comb begin
+      for (int i = 0; i < LSQ_DEPTH; i++) begin
+        tag_ahead[i] = tag_older(lsq_tag_r[i], iq_entry_r[e].tag);
+      end
+    end
+
+    // every held load older than the entry, and no younger one
+    a_older_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iq_valid_r[e] |-> ((iq_entry_r[e].older_loads ^ tag_ahead) & i_lsq_loads) == '0);
+
+    // a bit outlives its load by one cycle at most
+    a_older_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iq_valid_r[e] |-> (iq_entry_r[e].older_loads & ~(i_lsq_loads | loads_before_r)) == '0);
+  end
 `endif
 
 endmodule

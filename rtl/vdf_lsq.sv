@@ -21,10 +21,12 @@ module vdf_lsq
     output logic  o_ldc_valid,
     output tag_t  o_ldc_tag,
 
-    // operand sources
-    input  reg_t [NUM_SRC-1:0] i_src_reg,
-    input  tag_t               i_src_tag,
-    output sb_t  [NUM_SRC-1:0] o_lsq_sb,
+    // operand sources and the loads they may read
+    input  reg_t      [NUM_SRC-1:0] i_src_reg,
+    input  lsq_mask_t               i_src_older,
+    output sb_t       [NUM_SRC-1:0] o_lsq_sb,
+    output lsq_idx_t                o_tail,
+    output lsq_mask_t               o_loads,
 
     // head offer and commit
     output lsq_head_t [NUM_CMT-1:0] o_head,
@@ -94,8 +96,9 @@ module vdf_lsq
   logic  [ OPTION_W-1:0] commit_count;
 
   // scoreboard search
+  logic  [LSQ_DEPTH-1:0] live_loads;
   logic  [LSQ_DEPTH-1:0] older;
-  logic  [LSQ_DEPTH-1:0] below_tail;
+  logic  [LSQ_DEPTH-1:0] younger       [LSQ_DEPTH];
   logic  [LSQ_DEPTH-1:0] sb_match      [  NUM_SRC];
   logic  [LSQ_DEPTH-1:0] sb_pick       [  NUM_SRC];
 
@@ -132,15 +135,6 @@ module vdf_lsq
       upper[i] = vector[i] && PTR_W'(i) >= start;
     end
     return |upper ? lowest_set(upper) : lowest_set(vector);
-  endfunction
-
-  function automatic logic [LSQ_DEPTH-1:0] highest_set(input logic [LSQ_DEPTH-1:0] vector);
-    logic [LSQ_DEPTH-1:0] above;
-    above = vector >> 1;
-    for (int s = 1; s < LSQ_DEPTH; s = s * 2) begin
-      above = above | (above >> s);
-    end
-    return vector & ~above;
   endfunction
 
   function automatic logic [PTR_W-1:0] encode(input logic [LSQ_DEPTH-1:0] onehot);
@@ -356,10 +350,18 @@ module vdf_lsq
   end
 
   // youngest older load
+  // The older-load set of the head can still name a load freed in the previous cycle, so it is
+  // masked with the loads held now.
+  assign live_loads = busy_r & ~store_r;
+  assign older = i_src_older & live_loads;
+
+  // The order of the entries follows from the tail register alone, so the pick on the lookup
+  // path only asks whether a younger entry matches.
   always_comb begin
     for (int i = 0; i < LSQ_DEPTH; i++) begin
-      older[i] = busy_r[i] && !store_r[i] && tag_older(tag_r[i], i_src_tag);
-      below_tail[i] = PTR_W'(i) < tail_r;
+      for (int j = 0; j < LSQ_DEPTH; j++) begin
+        younger[i][j] = PTR_W'(PTR_W'(j) - tail_r) > PTR_W'(PTR_W'(i) - tail_r);
+      end
     end
   end
 
@@ -368,10 +370,8 @@ module vdf_lsq
       for (int i = 0; i < LSQ_DEPTH; i++) begin
         sb_match[k][i] = older[i] && register_r[i] == i_src_reg[k];
       end
-      if (|(sb_match[k] & below_tail)) begin
-        sb_pick[k] = highest_set(sb_match[k] & below_tail);
-      end else begin
-        sb_pick[k] = highest_set(sb_match[k]);
+      for (int i = 0; i < LSQ_DEPTH; i++) begin
+        sb_pick[k][i] = sb_match[k][i] && (sb_match[k] & younger[i]) == '0;
       end
     end
 
@@ -391,6 +391,8 @@ module vdf_lsq
 
   // module outputs
   assign o_mem_ready = ready_r;
+  assign o_tail = tail_r;
+  assign o_loads = live_loads;
   assign o_ldc_valid = ldc_valid_r;
   assign o_ldc_tag = ldc_tag_r;
   assign o_st_valid = st_valid_r;
@@ -432,7 +434,7 @@ module vdf_lsq
 
   // oldest entries commit first
   a_commit_pattern :
-  assert property (i_commit != 2'b10);
+  assert property (i_commit[1] |-> i_commit[0]);
   a_commit_valid0 :
   assert property (i_commit[0] |-> o_head[0].valid);
   a_commit_valid1 :

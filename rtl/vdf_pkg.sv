@@ -226,6 +226,13 @@ package vdf_pkg;
     logic illegal;
   } ctl_t;
 
+  // holding-line delay chosen at issue
+  localparam int HOLD_W = $clog2(HOLD_MAX + 1);
+
+  // one bit or index per LSQ entry
+  typedef logic [LSQ_DEPTH-1:0] lsq_mask_t;
+  typedef logic [LSQ_IDX_W-1:0] lsq_idx_t;
+
   // issue queue entry
   typedef struct packed {
     tag_t tag;
@@ -246,6 +253,7 @@ package vdf_pkg;
     pipe_e pipe;
     logic bid_en;
     logic [BID_SEL_W-1:0] bid_last;
+    lsq_mask_t older_loads;
   } iq_entry_t;
 
   // decoded operand

@@ -7,14 +7,14 @@ module vdf_reserve
     input tag_t i_flush_tag,
 
     // operation at the IQ head
-    input  pipe_e         i_head_pipe,
-    input  opcode_e       i_head_op,
-    input  logic          i_head_d128,
-    output logic          o_head_free,
-    output logic    [2:0] o_head_hold,
-    output logic          o_late_stall,
-    input  logic          i_issue,
-    input  tag_t          i_issue_tag,
+    input  pipe_e                i_head_pipe,
+    input  opcode_e              i_head_op,
+    input  logic                 i_head_d128,
+    output logic                 o_head_free,
+    output logic    [HOLD_W-1:0] o_head_hold,
+    output logic                 o_late_stall,
+    input  logic                 i_issue,
+    input  tag_t                 i_issue_tag,
 
     // late results and borrowed passes
     input  logic i_div_req,
@@ -68,7 +68,7 @@ module vdf_reserve
   logic        [HORIZON-1:0] release_exit;
 
   logic                      add_found;
-  logic        [        2:0] add_hold;
+  logic        [ HOLD_W-1:0] add_hold;
   logic                      add_free;
   logic                      mul_free;
   logic                      cvt_free;
@@ -117,7 +117,7 @@ module vdf_reserve
       if (i_head_d128 ? !entry_r[ARRIVE_D128+h] && !exit_r[ARRIVE_D128+h+RND_LAT_D128] :
                         !entry_r[ARRIVE_D64+h] && !exit_r[ARRIVE_D64+h+RND_LAT_D64]) begin
         add_found = 1'b1;
-        add_hold  = 3'(h);
+        add_hold  = HOLD_W'(h);
       end
     end
   end

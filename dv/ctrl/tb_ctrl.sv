@@ -72,7 +72,7 @@ module tb_ctrl;
   int_t                    status;
   flags_t                  trap_enables;
   reg_t      [NUM_SRC-1:0] src_reg;
-  tag_t                    src_tag;
+  lsq_mask_t               src_older;
   data_t     [NUM_SRC-1:0] rf_data;
   sb_t       [NUM_SRC-1:0] cb_sb;
   sb_t       [NUM_SRC-1:0] lsq_sb;
@@ -83,6 +83,8 @@ module tb_ctrl;
   logic      [        1:0] iss_bid_sel;
   logic                    res_valid;
   res_t                    res;
+  lsq_idx_t                lsq_tail;
+  lsq_mask_t               lsq_loads;
   lsq_head_t [NUM_CMT-1:0] lsq_head;
   logic      [NUM_CMT-1:0] lsq_commit;
   data_t     [NUM_CMT-1:0] lsq_store_data;
@@ -112,6 +114,12 @@ module tb_ctrl;
       .i_op_int        (op_int),
       .i_flush_valid   (flush_valid),
       .i_flush_tag     (flush_tag),
+      .i_mem_valid     (mem_valid),
+      .i_mem_store     (mem_store),
+      .i_mem_tag       (mem_tag),
+      .i_lsq_ready     (mem_ready_raw),
+      .i_lsq_tail      (lsq_tail),
+      .i_lsq_loads     (lsq_loads),
       .i_cb_room       (cb_room),
       .i_cb_tail       (cb_tail),
       .i_cb_empty      (cb_empty),
@@ -123,7 +131,7 @@ module tb_ctrl;
       .o_alloc_kind    (alloc_kind),
       .i_status        (status),
       .o_src_reg       (src_reg),
-      .o_src_tag       (src_tag),
+      .o_src_older     (src_older),
       .i_rf_data       (rf_data),
       .i_cb_sb         (cb_sb),
       .i_lsq_sb        (lsq_sb),
@@ -198,8 +206,10 @@ module tb_ctrl;
       .o_ldc_valid  (ldc_valid_raw),
       .o_ldc_tag    (ldc_tag),
       .i_src_reg    (src_reg),
-      .i_src_tag    (src_tag),
+      .i_src_older  (src_older),
       .o_lsq_sb     (lsq_sb),
+      .o_tail       (lsq_tail),
+      .o_loads      (lsq_loads),
       .o_head       (lsq_head),
       .i_commit     (lsq_commit),
       .i_store_data (lsq_store_data),
