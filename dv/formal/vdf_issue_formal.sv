@@ -17,6 +17,10 @@ module vdf_issue_formal
     input tag_t                    i_op_tag,
     input logic                    i_flush_valid,
     input tag_t                    i_flush_tag,
+    input logic                    i_mem_valid,
+    input logic                    i_mem_store,
+    input tag_t                    i_mem_tag,
+    input lsq_mask_t               i_lsq_free,
     input logic                    i_cb_room,
     input logic                    i_cb_empty,
     input logic                    i_cb_status_busy,
@@ -68,6 +72,46 @@ module vdf_issue_formal
     end
   end
 
+  // LSQ occupancy: entries are taken at the tail and given back when the environment frees them
+  // or a flush removes them
+  lsq_mask_t lsq_busy_r;
+  lsq_mask_t lsq_load_r;
+  lsq_idx_t  lsq_tail_r;
+  tag_t      lsq_tag_r  [LSQ_DEPTH];
+  lsq_mask_t lsq_loads;
+  logic      lsq_ready;
+  logic      mem_accepted;
+  lsq_mask_t lsq_flushed;
+
+  assign lsq_loads = lsq_busy_r & lsq_load_r;
+  assign lsq_ready = !lsq_busy_r[lsq_tail_r];
+  assign mem_accepted = i_rst_n && i_mem_valid && lsq_ready &&
+                        !flushed(i_flush_valid, i_flush_tag, i_mem_tag);
+
+  always_comb begin
+    for (int i = 0; i < LSQ_DEPTH; i++) begin
+      lsq_flushed[i] = flushed(i_flush_valid, i_flush_tag, lsq_tag_r[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lsq_busy_r <= '0;
+      lsq_load_r <= '0;
+      lsq_tail_r <= '0;
+    end else begin
+      lsq_busy_r <= lsq_busy_r & ~i_lsq_free & ~lsq_flushed;
+      if (mem_accepted) begin
+        lsq_busy_r[lsq_tail_r] <= 1'b1;
+        lsq_load_r[lsq_tail_r] <= !i_mem_store;
+        lsq_tail_r <= lsq_tail_r + 1'b1;
+      end
+    end
+    if (mem_accepted) begin
+      lsq_tag_r[lsq_tail_r] <= i_mem_tag;
+    end
+  end
+
   // design under test
   logic op_ready;
   logic alloc_valid;
@@ -81,7 +125,7 @@ module vdf_issue_formal
   reg_t                       alloc_dst;
   kind_e                      alloc_kind;
   reg_t         [NUM_SRC-1:0] src_reg;
-  tag_t                       src_tag;
+  lsq_mask_t                  src_older;
   logic                       iss_valid;
   ctl_t                       iss_ctl;
   data_t        [NUM_SRC-1:0] iss_opnd;
@@ -105,6 +149,12 @@ module vdf_issue_formal
       .i_op_int        (op_int),
       .i_flush_valid   (i_flush_valid),
       .i_flush_tag     (i_flush_tag),
+      .i_mem_valid     (i_mem_valid),
+      .i_mem_store     (i_mem_store),
+      .i_mem_tag       (i_mem_tag),
+      .i_lsq_ready     (lsq_ready),
+      .i_lsq_tail      (lsq_tail_r),
+      .i_lsq_loads     (lsq_loads),
       .i_cb_room       (i_cb_room),
       .i_cb_tail       ('0),
       .i_cb_empty      (i_cb_empty),
@@ -116,7 +166,7 @@ module vdf_issue_formal
       .o_alloc_kind    (alloc_kind),
       .i_status        ('0),
       .o_src_reg       (src_reg),
-      .o_src_tag       (src_tag),
+      .o_src_older     (src_older),
       .i_rf_data       ('0),
       .i_cb_sb         (cb_sb),
       .i_lsq_sb        (lsq_sb),

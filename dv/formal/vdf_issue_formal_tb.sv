@@ -7,48 +7,55 @@ module vdf_issue_formal_tb;
   localparam int UNIT_WAIT = ELEM_LEAD + 6;
   localparam int PASS_MAX = 3;
 
-  logic               clk;
-  logic               rst_n = 1'b0;
-  logic               op_valid = 1'b0;
-  logic [  OPC_W-1:0] op_opcode = '0;
-  logic [  FMT_W-1:0] op_format = '0;
-  logic [  RND_W-1:0] op_round = '0;
-  logic [  RND_W-1:0] op_sr_round = '0;
-  tag_t               op_tag = '0;
-  logic               flush_valid = 1'b0;
-  tag_t               flush_tag = '0;
-  logic               cb_room = 1'b1;
-  logic               cb_empty = 1'b1;
-  logic               cb_status_busy = 1'b0;
-  logic [NUM_SRC-1:0] cb_hit = '0;
-  logic [NUM_SRC-1:0] cb_done = '0;
-  tag_t               cb_tag = '0;
-  logic [NUM_SRC-1:0] lsq_hit = '0;
-  logic [NUM_SRC-1:0] lsq_done = '0;
-  tag_t               lsq_tag = '0;
-  logic               res_valid = 1'b0;
-  tag_t               res_tag = '0;
-  logic               ld_valid = 1'b0;
-  tag_t               ld_tag = '0;
-  logic               div_req = 1'b0;
-  logic               div_d128 = 1'b0;
-  logic               elem_announce = 1'b0;
-  logic               elem_req = 1'b0;
-  logic               elem_d128 = 1'b0;
-  logic               borrow_req = 1'b0;
-  tag_t               tag_base = '0;
+  logic                    clk;
+  logic                    rst_n = 1'b0;
+  logic                    op_valid = 1'b0;
+  logic      [  OPC_W-1:0] op_opcode = '0;
+  logic      [  FMT_W-1:0] op_format = '0;
+  logic      [  RND_W-1:0] op_round = '0;
+  logic      [  RND_W-1:0] op_sr_round = '0;
+  tag_t                    op_tag = '0;
+  logic                    flush_valid = 1'b0;
+  tag_t                    flush_tag = '0;
+  logic                    mem_valid = 1'b0;
+  logic                    mem_store = 1'b0;
+  tag_t                    mem_tag = '0;
+  lsq_mask_t               lsq_free = '0;
+  logic                    cb_room = 1'b1;
+  logic                    cb_empty = 1'b1;
+  logic                    cb_status_busy = 1'b0;
+  logic      [NUM_SRC-1:0] cb_hit = '0;
+  logic      [NUM_SRC-1:0] cb_done = '0;
+  tag_t                    cb_tag = '0;
+  logic      [NUM_SRC-1:0] lsq_hit = '0;
+  logic      [NUM_SRC-1:0] lsq_done = '0;
+  tag_t                    lsq_tag = '0;
+  logic                    res_valid = 1'b0;
+  tag_t                    res_tag = '0;
+  logic                    ld_valid = 1'b0;
+  tag_t                    ld_tag = '0;
+  logic                    div_req = 1'b0;
+  logic                    div_d128 = 1'b0;
+  logic                    elem_announce = 1'b0;
+  logic                    elem_req = 1'b0;
+  logic                    elem_d128 = 1'b0;
+  logic                    borrow_req = 1'b0;
+  tag_t                    tag_base = '0;
 
   // dispatch and flush counts, and the longest waits seen
-  tag_t               next_tag = '0;
-  int                 accepted = 0;
-  int                 issued = 0;
-  int                 flushes = 0;
-  int                 late_grants = 0;
-  int                 borrows = 0;
-  int                 announcements = 0;
-  int                 max_age = 0;
-  int                 max_head_wait = 0;
-  logic               lazy = 1'b0;
+  tag_t                    next_tag = '0;
+  int                      accepted = 0;
+  int                      issued = 0;
+  int                      flushes = 0;
+  int                      late_grants = 0;
+  int                      borrows = 0;
+  int                      announcements = 0;
+  int                      mem_accepted = 0;
+  int                      same_cycle_loads = 0;
+  int                      older_load_issues = 0;
+  int                      max_age = 0;
+  int                      max_head_wait = 0;
+  logic                    lazy = 1'b0;
 
   vdf_issue_formal #(
       .ENV_WAIT (ENV_WAIT),
@@ -65,6 +72,10 @@ module vdf_issue_formal_tb;
       .i_op_tag        (op_tag),
       .i_flush_valid   (flush_valid),
       .i_flush_tag     (flush_tag),
+      .i_mem_valid     (mem_valid),
+      .i_mem_store     (mem_store),
+      .i_mem_tag       (mem_tag),
+      .i_lsq_free      (lsq_free),
       .i_cb_room       (cb_room),
       .i_cb_empty      (cb_empty),
       .i_cb_status_busy(cb_status_busy),
@@ -120,18 +131,43 @@ module vdf_issue_formal_tb;
       oldest = oldest > int'(tag_t'(next_tag - u_formal.dut.u_reserve.elem_tag_r)) ? oldest :
           int'(tag_t'(next_tag - u_formal.dut.u_reserve.elem_tag_r));
     end
+    for (int i = 0; i < LSQ_DEPTH; i++) begin
+      if (u_formal.lsq_busy_r[i]) begin
+        oldest = oldest > int'(tag_t'(next_tag - u_formal.lsq_tag_r[i])) ? oldest :
+            int'(tag_t'(next_tag - u_formal.lsq_tag_r[i]));
+      end
+    end
     return oldest;
   endfunction
 
-  // operation lane, flush and tag window
+  // operation and memory lanes in program order, flush and tag window
   task automatic drive_dispatch();
-    int distance;
+    int   distance;
+    logic mem_first;
     distance = span();
     tag_base = next_tag - tag_t'(distance > 0 ? distance : 1);
     flush_valid = distance > 1 && $urandom_range(0, 39) == 0;
     flush_tag = next_tag - tag_t'($urandom_range(1, distance > 1 ? distance : 1));
     op_valid = distance < 56 && $urandom_range(0, 3) != 0;
+    mem_valid = distance < 56 && $urandom_range(0, 2) == 0;
+    mem_store = $urandom_range(0, 3) == 0;
+    mem_first = $urandom_range(0, 1) != 0;
     op_tag = next_tag;
+    mem_tag = next_tag;
+    // the younger lane only beside an older lane that is ready
+    if (op_valid && mem_valid && mem_first) begin
+      op_tag   = next_tag + 1'b1;
+      op_valid = u_formal.lsq_ready;
+    end else if (op_valid && mem_valid) begin
+      mem_tag   = next_tag + 1'b1;
+      mem_valid = u_formal.op_ready;
+    end
+
+    // loads and stores leave at random, and before they age out of the tag window
+    for (int i = 0; i < LSQ_DEPTH; i++) begin
+      lsq_free[i] = u_formal.lsq_busy_r[i] &&
+          (int'(tag_t'(next_tag - u_formal.lsq_tag_r[i])) >= 40 || $urandom_range(0, 7) == 0);
+    end
     op_opcode = random_opcode();
     op_format = $urandom_range(0, 15) == 0 ? FMT_W'($urandom_range(4, 7)) :
         FMT_W'($urandom_range(0, 3));
@@ -221,6 +257,7 @@ module vdf_issue_formal_tb;
       rst_n = !(cycle % 5000 == 4000 || cycle % 5000 == 4001);
       if (!rst_n) begin
         op_valid = 1'b0;
+        mem_valid = 1'b0;
         flush_valid = 1'b0;
         div_req = 1'b0;
         elem_announce = 1'b0;
@@ -239,6 +276,15 @@ module vdf_issue_formal_tb;
       if (u_formal.accepted) begin
         accepted++;
         next_tag = next_tag + 1'b1;
+        same_cycle_loads += int'(u_formal.dut.in_same_load);
+      end
+      if (u_formal.mem_accepted) begin
+        mem_accepted++;
+        next_tag = next_tag + 1'b1;
+      end
+      if (u_formal.alloc_valid && (u_formal.dut.head_entry_r.older_loads & u_formal.lsq_loads) != '0)
+      begin
+        older_load_issues++;
       end
       issued += int'(u_formal.alloc_valid);
       flushes += int'(flush_valid);
@@ -256,10 +302,13 @@ module vdf_issue_formal_tb;
         "vdf_issue_formal_tb: %0d accepted, %0d issued, %0d flushes, %0d late grants, %0d borrows",
         accepted, issued, flushes, late_grants, borrows);
     $display("vdf_issue_formal_tb: %0d announced elementary results", announcements);
+    $display("vdf_issue_formal_tb: %0d loads and stores, %0d operations beside an older load",
+             mem_accepted, same_cycle_loads);
+    $display("vdf_issue_formal_tb: %0d issues with older loads held", older_load_issues);
     $display("vdf_issue_formal_tb: longest head wait %0d, oldest issue %0d cycles after dispatch",
              max_head_wait, max_age);
     if (issued < CYCLES / 4 || flushes == 0 || late_grants == 0 || borrows == 0 ||
-        announcements == 0) begin
+        announcements == 0 || same_cycle_loads == 0 || older_load_issues < CYCLES / 20) begin
       $fatal(1, "vdf_issue_formal_tb: stimulus too thin");
     end
     $display("vdf_issue_formal_tb: PASS");
