@@ -118,7 +118,7 @@ vdf_issue
 
 The issue queue (IQ) holds 8 operations in program order. ``o_op_ready`` is registered and is high when the IQ can take an operation in the cycle. An operation dispatched in a flush cycle is dropped when its tag is younger than the flush tag, and a flush drops every younger IQ entry.
 
-Each entry is an ``iq_entry_t`` of ``vdf_pkg``, decoded at dispatch. Besides the fields of the operation it holds the sources the operation reads, its result kind and pipe, and for a decimal128 BID operation the index of the last source the shared converter takes (``bid_last``). An illegal operation is held with no sources, kind none and the add pipe.
+Each entry is an ``iq_entry_t`` of ``vdf_pkg``, decoded at dispatch. Besides the fields of the operation it holds the sources the operation reads, its result kind and pipe, for a decimal128 BID operation the index of the last source the shared converter takes (``bid_last``), and the set of LSQ loads older than the operation (``older_loads``, one bit per LSQ entry, see Operand select). An illegal operation is held with no sources, kind none and the add pipe.
 
 The head issues when all of these hold:
 
@@ -137,7 +137,38 @@ The dynamic rounding direction is replaced at issue by the status-register field
 Operand select
 ~~~~~~~~~~~~~~
 
-``o_src_reg`` and ``o_src_tag`` come from registers that hold the head. vdf_retire answers with the youngest CB entry writing each register, and vdf_lsq with the youngest load older than ``o_src_tag`` that writes it and was not committed in an earlier cycle. The producer is the younger of the two answers. With no producer the source comes from the register file. A producer that is done supplies its data. A CB producer whose tag is on the round output in this cycle is bypassed from it, and an LSQ producer whose tag is on the load-data port is bypassed from the port, with bits 127:64 cleared for a 64-bit load. Otherwise the head waits.
+``o_src_reg`` and ``o_src_older`` come from registers that hold the head. vdf_retire answers with the youngest CB entry writing each register, and vdf_lsq with the youngest load in ``o_src_older`` that writes it and is still held. The producer is the younger of the two answers. With no producer the source comes from the register file. A producer that is done supplies its data. A CB producer whose tag is on the round output in this cycle is bypassed from it, and an LSQ producer whose tag is on the load-data port is bypassed from the port, with bits 127:64 cleared for a 64-bit load. Otherwise the head waits.
+
+The LSQ answer takes no tag compare. Because the core dispatches in program order, every load that the LSQ holds when an operation is dispatched is older than the operation. The set is captured at dispatch from ``i_lsq_loads``, the LSQ entries that hold an uncommitted load, together with the entry ``i_lsq_tail`` when a load is dispatched on the memory lane in the same cycle with an older tag (``i_mem_valid`` and ``i_lsq_ready`` set, ``i_mem_store`` clear). A load dispatched later is younger and never enters the set. In every cycle each IQ entry and the head copy keep only the bits still set in ``i_lsq_loads``. That vector is registered in vdf_lsq, so a bit outlives its load by one cycle, and vdf_lsq masks the set with the loads it holds. A load committed in an earlier cycle is therefore no longer a producer, and a load freed by commit or flush leaves every set no later than the cycle in which its entry is given to a new load, because an entry is only allocated when it was free at the start of the cycle.
+
+vdf_lsq then matches the register of each source against the loads in the set and picks the youngest match by position, counted from ``o_tail`` as the queue wraps. The order of every pair of entries depends on the tail register alone, so it is decoded off the lookup path, and an entry is picked when it matches and no younger entry does. The lookup is a mask, a 5-bit register compare, the pick and the data multiplexer. A flush needs no action on the sets, since a flushed operation leaves the IQ and a flushed load leaves ``i_lsq_loads``.
+
+.. list-table:: Signals between vdf_issue and vdf_lsq
+   :header-rows: 1
+
+   * - Signal of vdf_issue
+     - Signal of vdf_lsq
+     - Meaning
+   * - ``o_src_reg``
+     - ``i_src_reg``
+     - source registers of the head, from the head copy
+   * - ``o_src_older``
+     - ``i_src_older``
+     - older-load set of the head, from the head copy
+   * - ``i_lsq_sb``
+     - ``o_lsq_sb``
+     - youngest older load writing each source, combinational
+   * - ``i_lsq_loads``
+     - ``o_loads``
+     - entries that hold an uncommitted load, one gate after the entry registers
+   * - ``i_lsq_tail``
+     - ``o_tail``
+     - entry that a dispatch on the memory lane takes, registered
+   * - ``i_lsq_ready``
+     - ``o_mem_ready``
+     - the LSQ takes a dispatch in this cycle, registered
+
+vdf_issue also reads ``i_mem_valid``, ``i_mem_store`` and ``i_mem_tag`` from the memory lane, in parallel with vdf_lsq. A load that a flush drops in its dispatch cycle can be marked in an operation dispatched beside it only when that operation is younger, and the flush then drops the operation as well.
 
 Decimal128 BID sources
 ~~~~~~~~~~~~~~~~~~~~~~
