@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second pass through the architecture added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so was the booking of elementary passes and results. The eight rows before the last six come from the first of these reviews, and the last six from the second. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
+The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second pass through the architecture added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so were the booking of elementary passes and results and the lookup of LSQ producers by older-load sets. The last four rows come from the review of the lookup, the six before them from the review of the booking, and the eight before those from the review of the rework. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -119,3 +119,19 @@ The architecture was reviewed before design work against the requirements alone,
      - low
      - The table gives the first-factor product and the last product separately.
      - ``top_elem_latency``
+   * - The youngest older load was found by comparing the tag of the issuing operation with the tag of every LSQ entry, in the issue cycle, between the ports of vdf_lsq. The layout of vdf_lsq missed setup at the slow corner by 8 ps on that path.
+     - medium
+     - Each IQ entry carries the set of LSQ loads older than its operation, captured at dispatch and masked with the loads still held, and vdf_lsq picks the youngest match with an entry order decoded from the tail register, so the lookup compares no tags.
+     - ``make synth-vdf_lsq`` and ``make pnr-vdf_lsq``, ``ctrl_lsq_realloc``, ``ctrl_lsq_pair``, ``ctrl_lsq_wrap``, ``ctrl_lsq_flush``, ``ctrl_lsq_reset`` and ``top_lsq_lookup``, and the older-load assertions of vdf_issue
+   * - A load committed in lane 0 beside a writer of the same register in lane 1, and kept in its entry behind a store that waits for the load-store unit, would still be taken as the producer of a reader dispatched in that cycle if the lookup kept every occupied entry.
+     - low
+     - The lookup masks the set with ``o_loads``, which holds uncommitted loads only, and the manual says so.
+     - the reference-model checks of the top-level tests with store backpressure (``top_lsqorder``, ``top_stress``). No directed test places a reader of a committed load behind a held store.
+   * - The head copy loaded from the next IQ entry could keep the bit of a load freed in the previous cycle and take the younger load given that entry as its producer.
+     - low
+     - Every write into a set, the head copy included, is masked with ``i_lsq_loads`` of the cycle, and the manual says so.
+     - ``ctrl_lsq_realloc`` and the assertion of vdf_issue that a bit outlives its load by one cycle at most
+   * - The manual stated the clear of bits 127:64 of a 64-bit load only for the load-data bypass.
+     - low
+     - The manual states that the LSQ writes the data of a 64-bit load with zeros in bits 127:64 and that a 64-bit store leaves with zeros there.
+     - ``top_lsq_lookup`` (64- and 128-bit loads) and the assertion of vdf_lsq on the data of a 64-bit store

@@ -139,9 +139,9 @@ Operand select
 
 ``o_src_reg`` and ``o_src_older`` come from registers that hold the head. vdf_retire answers with the youngest CB entry writing each register, and vdf_lsq with the youngest load in ``o_src_older`` that writes it and is still held. The producer is the younger of the two answers. With no producer the source comes from the register file. A producer that is done supplies its data. A CB producer whose tag is on the round output in this cycle is bypassed from it, and an LSQ producer whose tag is on the load-data port is bypassed from the port, with bits 127:64 cleared for a 64-bit load. Otherwise the head waits.
 
-The LSQ answer takes no tag compare. Because the core dispatches in program order, every load that the LSQ holds when an operation is dispatched is older than the operation. The set is captured at dispatch from ``i_lsq_loads``, the LSQ entries that hold an uncommitted load, together with the entry ``i_lsq_tail`` when a load is dispatched on the memory lane in the same cycle with an older tag (``i_mem_valid`` and ``i_lsq_ready`` set, ``i_mem_store`` clear). A load dispatched later is younger and never enters the set. In every cycle each IQ entry and the head copy keep only the bits still set in ``i_lsq_loads``. That vector is registered in vdf_lsq, so a bit outlives its load by one cycle, and vdf_lsq masks the set with the loads it holds. A load committed in an earlier cycle is therefore no longer a producer, and a load freed by commit or flush leaves every set no later than the cycle in which its entry is given to a new load, because an entry is only allocated when it was free at the start of the cycle.
+The LSQ answer takes no tag compare. Because the core dispatches in program order, every load that the LSQ holds when an operation is dispatched is older than the operation. The set is captured at dispatch from ``i_lsq_loads``, the LSQ entries that hold an uncommitted load, together with the entry ``i_lsq_tail`` when a load is dispatched on the memory lane in the same cycle with an older tag (``i_mem_valid`` and ``i_lsq_ready`` set, ``i_mem_store`` clear). A load dispatched later is younger and never enters the set. In every cycle each IQ entry and the head copy keep only the bits still set in ``i_lsq_loads``, and so does the head copy when it is loaded from the next entry. Only the bit of a load dispatched in the same cycle is added unmasked. That vector is registered in vdf_lsq, so a bit outlives its load by one cycle, and vdf_lsq masks the set with ``o_loads`` again at the lookup. A committed load is not in ``o_loads``, also while its entry waits behind a committed store. A load committed in an earlier cycle is therefore no longer a producer, and a load freed by commit or flush leaves every set no later than the cycle in which its entry is given to a new load, because an entry is only allocated when it was free at the start of the cycle.
 
-vdf_lsq then matches the register of each source against the loads in the set and picks the youngest match by position, counted from ``o_tail`` as the queue wraps. The order of every pair of entries depends on the tail register alone, so it is decoded off the lookup path, and an entry is picked when it matches and no younger entry does. The lookup is a mask, a 5-bit register compare, the pick and the data multiplexer. A flush needs no action on the sets, since a flushed operation leaves the IQ and a flushed load leaves ``i_lsq_loads``.
+vdf_lsq then matches the register of each source against the loads in the set and picks the youngest match by position. Age is counted forward from ``o_tail``, where the oldest entry of a full queue sits. The order of every pair of entries depends on the tail register alone, so it is decoded off the lookup path, and an entry is picked when it matches and no younger entry does. The lookup is a mask, a 5-bit register compare, the pick and the data multiplexer. A flush needs no action on the sets, since a flushed operation leaves the IQ and a flushed load leaves ``i_lsq_loads``.
 
 .. list-table:: Signals between vdf_issue and vdf_lsq
    :header-rows: 1
@@ -1584,4 +1584,4 @@ Each commit lane is matched to the oldest uncommitted CB entry or the oldest unc
 vdf_lsq
 -------
 
-The LSQ holds 16 loads and stores in program order. ``o_mem_ready`` is registered. Load data is matched by tag among the loads waiting for it, and unknown tags are dropped. A load reports on the load completion lane in the cycle after its data arrives. ``o_head`` offers the two oldest uncommitted entries. A committed load leaves the queue, and a committed store keeps its entry, with the data from ``i_store_data``, until the load-store unit takes it. Committed stores leave in commit order on ``o_st_*``, which are registered. The output register is loaded only from stores committed in an earlier cycle, so a store is offered no earlier than the second cycle after its commit. A flush removes every younger uncommitted entry and never a committed store.
+The LSQ holds 16 loads and stores in program order. ``o_mem_ready`` is registered. Load data is matched by tag among the loads waiting for it, and unknown tags are dropped. The data of a 64-bit load is written with zeros in bits 127:64, and a 64-bit store leaves with zeros in bits 127:64 of ``o_st_data``. A load reports on the load completion lane in the cycle after its data arrives. ``o_head`` offers the two oldest uncommitted entries. A committed load leaves the queue, and a committed store keeps its entry, with the data from ``i_store_data``, until the load-store unit takes it. Committed stores leave in commit order on ``o_st_*``, which are registered. The output register is loaded only from stores committed in an earlier cycle, so a store is offered no earlier than the second cycle after its commit. A flush removes every younger uncommitted entry and never a committed store.
