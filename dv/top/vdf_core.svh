@@ -85,8 +85,6 @@ class vdf_core;
   bit                             expect_trap;
   tag_t                           expect_trap_tag;
   logic             [CAUSE_W-1:0] expect_trap_cause;
-  bit                             status_grace;
-  int_t                           status_before_trap;
   int_t                           status_seen_wrong;
   int_t                           status_expected_wrong;
   bit                             commit_last_cycle;
@@ -771,7 +769,6 @@ class vdf_core;
       trap_pending = 1'b0;
       expect_trap = 1'b0;
       flush_drop_check = 1'b0;
-      status_grace = 1'b0;
       request_flush_valid = 1'b0;
       base_tag = next_tag - 1;
       reload_registers();
@@ -782,18 +779,18 @@ class vdf_core;
     note_progress();
   endfunction
 
+  // the status register as the commits of the cycle before leave it, a trap record included
   function void check_status();
     int_t seen = vif.status;
     if (seen == committed.status) begin
       if (commit_last_cycle) pass();
-    end else if (!(status_grace && seen == status_before_trap)) begin
+    end else begin
       // a wrong status register stays wrong, so report each distinct pair once
       if (seen != status_seen_wrong || committed.status != status_expected_wrong)
         fail($sformatf("status register %016h, expected %016h", seen, committed.status));
       status_seen_wrong = seen;
       status_expected_wrong = committed.status;
     end
-    status_grace = 1'b0;
   endfunction
 
   function void observe_dispatch();
@@ -1069,8 +1066,6 @@ class vdf_core;
             expect_trap = 1'b1;
             expect_trap_tag = ins.tag;
             expect_trap_cause = ins.cause;
-            status_before_trap = committed.status;
-            status_grace = 1'b1;
             traps++;
           end else if (ins.writes_reg) begin
             want_reg.push_back(ins.dst);

@@ -34,6 +34,7 @@ module vdf_invariants
     input tag_t                i_flush_tag,
     input logic                o_trap_valid,
     input tag_t                o_trap_tag,
+    input logic  [CAUSE_W-1:0] o_trap_cause,
     input logic  [NUM_CMT-1:0] rf_wr_en,
     input reg_t  [NUM_CMT-1:0] rf_wr_addr,
     input data_t [NUM_CMT-1:0] rf_wr_data,
@@ -62,7 +63,6 @@ module vdf_invariants
   logic                       prev_rst_n;
   int_t                       prev_status;
   logic                       prev_commit;
-  logic                       prev_trap_valid;
   logic                       prev_trap_commit;
   tag_t                       prev_trap_tag;
   logic                       prev_st_wait;
@@ -172,7 +172,6 @@ module vdf_invariants
     prev_rst_n <= i_rst_n;
     prev_status <= status;
     prev_commit <= |i_cmt_valid;
-    prev_trap_valid <= o_trap_valid;
     prev_trap_commit <= i_rst_n && |commit_trap;
     prev_trap_tag <= commit_trap[1] ? i_cmt_tag[1] : i_cmt_tag[0];
     prev_st_wait <= i_rst_n && o_st_valid && !i_st_ready;
@@ -263,11 +262,23 @@ module vdf_invariants
     else count_failure($sformatf("tag %0d writes %032h", commit_tag[k], rf_wr_data[k]));
   end
 
-  // flags and registers change only at commit, and the trap record may land one cycle later
+  // flags and registers change only at commit, and a trap record lands with its commit
   status_at_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    prev_rst_n && status != prev_status |-> prev_commit || prev_trap_valid)
+    prev_rst_n && status != prev_status |-> prev_commit)
   else count_failure($sformatf("status register changed to %016h without a commit", status));
+
+  trap_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trap_valid |-> status[SR_CAUSE_LSB+:CAUSE_W] == o_trap_cause
+      && status[SR_TAG_LSB+:TAG_W] == o_trap_tag)
+  else
+    count_failure($sformatf(
+                  "status register %016h beside the trap of tag %0d cause %0d",
+                  status,
+                  o_trap_tag,
+                  o_trap_cause
+                  ));
 
   trap_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -329,6 +340,7 @@ bind vdf_top vdf_invariants u_invariants (
     .i_flush_tag(i_flush_tag),
     .o_trap_valid(o_trap_valid),
     .o_trap_tag(o_trap_tag),
+    .o_trap_cause(o_trap_cause),
     .rf_wr_en(u_retire.u_regfile.i_wr_en),
     .rf_wr_addr(u_retire.u_regfile.i_wr_addr),
     .rf_wr_data(u_retire.u_regfile.i_wr_data),
