@@ -56,7 +56,7 @@ CI runs `.ci/run`, which calls `make lint elab test coverage formal formal-sim m
 
 The reference model in `dv/model` is C code with its own arbitrary-precision decimal arithmetic, written from the interface manual and called over DPI. `dv/top` holds the top-level testbench, with a core model that dispatches on both lanes, returns load data out of order, applies store backpressure, commits, traps, flushes and resets in mid-traffic, and a scoreboard that checks every report, register write, store and status-register value against the model. For exp, ln, log10 and 10^x it accepts exactly the three results the interface manual allows (the operation's direction, toward negative and toward positive infinity, each with its own flags). The status register is compared with the model in every cycle, so the cause and tag of a trap must be in it in the cycle after the trapping commit, which is also the cycle in which `o_trap_valid` must carry that tag and cause. Bound assertions check that every accepted tag completes once or is flushed, that registers and flags change only at commit, that the status register holds the cause and tag on `o_trap_tag` and `o_trap_cause` whenever `o_trap_valid` is high, and that every result written is canonical. `dv/ctrl` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the design-review cases. vdf_unpack, vdf_round, vdf_mul, vdf_div and vdf_elem have unit testbenches in `dv/unit`, whose expected values come from Python's decimal module and Python integers. `dv/unit/elem/elem_model.py` is a bit-accurate model of the elementary datapath, used to check its error bounds (`make elem-model`) and never as a source of expected values.
 
-The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_edges` sends load data in the cycle of the flush that removes its load and in the load's own dispatch cycle, checks that the unit drops both and that the tag and the load complete later, and checks that an illegal operation of every format reports at the decimal64 latency of the add pipe. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and `top_elem_worst` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over every alignment. Both fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem, and so do assertions in vdf_elem and vdf_top in every test that runs it. A monitor bound to vdf_top (`dv/top/vdf_elem_bound.sv`) holds every elementary operation of every top-level test to the cycles in vdf_elem that the interface manual allows under any traffic for its function and format, counted from its `i_valid` to its `o_valid`, and fails the test when one takes longer. `top_elem_forward` dispatches an add, a multiply, an FMA with the result in each operand position, a divide, a compare, exp and 10^x in the cycle after exp, ln, log10 or 10^x, in both formats and encodings, with the result stored on the memory lane. The core model issues these readers without waiting, derives their expected values again from the value written at commit, and checks the reports that came earlier at that point. Half of the producers are held from commit until their readers have reported, which must happen, and flushes remove a producer while its readers wait or remove readers whose checks wait. `top_elem_random` places such readers behind two in five of its elementary operations. `top_stress` runs one random stream of every operation class on both lanes, with random bit patterns as operands, dependent chains across classes and formats, flushes timed to land inside divides and elementary operations, trap enables, store backpressure and resets in mid-traffic, and fails unless every class commits and flushes remove operations inside both units.
+The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_edges` sends load data in the cycle of the flush that removes its load and in the load's own dispatch cycle, checks that the unit drops both and that the tag and the load complete later, and checks that an illegal operation of every format reports at the decimal64 latency of the add pipe. `top_trap_timing` takes traps of every cause in commit lane 0 with no commit in lane 1 nearby, with one in the cycle before and with one within three cycles after, and in lane 1 beside an older commit, together with traps right after the flush of another and status reads right after a trap, and fails when any cause misses any of these. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and `top_elem_worst` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over every alignment. Both fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem, and so do assertions in vdf_elem and vdf_top in every test that runs it. A monitor bound to vdf_top (`dv/top/vdf_elem_bound.sv`) holds every elementary operation of every top-level test to the cycles in vdf_elem that the interface manual allows under any traffic for its function and format, counted from its `i_valid` to its `o_valid`, and fails the test when one takes longer. `top_elem_forward` dispatches an add, a multiply, an FMA with the result in each operand position, a divide, a compare, exp and 10^x in the cycle after exp, ln, log10 or 10^x, in both formats and encodings, with the result stored on the memory lane. The core model issues these readers without waiting, derives their expected values again from the value written at commit, and checks the reports that came earlier at that point. Half of the producers are held from commit until their readers have reported, which must happen, and flushes remove a producer while its readers wait or remove readers whose checks wait. `top_elem_random` places such readers behind two in five of its elementary operations. `top_stress` runs one random stream of every operation class on both lanes, with random bit patterns as operands, dependent chains across classes and formats, flushes timed to land inside divides and elementary operations, trap enables, store backpressure and resets in mid-traffic, and fails unless every class commits and flushes remove operations inside both units.
 
 `make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
 
