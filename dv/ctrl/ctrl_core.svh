@@ -119,6 +119,11 @@
   int seq_disp[int];
   int seq_report[int];
   int seq_data[int];
+  int seq_issue[int];
+  int seq_commit[int];
+  int seq_commit_lane[int];
+  int seq_tag[int];
+  int seq_lsq_index[int];
   int max_ops_live;
   int max_mem_live;
 
@@ -155,6 +160,11 @@
   int count_writes;
   int count_stores;
   int count_commits;
+
+  // loads and stores accepted since reset and not flushed, in allocation order
+  int lsq_allocations;
+  tag_t store_taken_tag;
+  int store_taken_cycle;
 
   function automatic bit lane_ready(int lane);
     return lane == 0 ? op_ready : mem_ready;
@@ -310,7 +320,12 @@
     apply_effect(in, 1'b0);
     last_disp_cycle = now;
     last_progress   = now;
-    if (in.seq >= 0) seq_disp[in.seq] = now;
+    if (in.seq >= 0) begin
+      seq_disp[in.seq] = now;
+      seq_tag[in.seq]  = int'(in.tag);
+      if (in.mem) seq_lsq_index[in.seq] = lsq_allocations;
+    end
+    if (in.mem) lsq_allocations++;
     if (in.mark) begin
       mark_seen = 1'b1;
       mark_tag  = in.tag;
@@ -331,6 +346,7 @@
     force_flush = 1'b0;
     bid_count = 0;
     bid_mask = '0;
+    lsq_allocations = 0;
   endfunction
 
   function automatic int oldest_live_distance(tag_t tag);
@@ -711,6 +727,7 @@
 
     rob[idx].issued = 1'b1;
     rob[idx].iss_cycle = now;
+    if (in.seq >= 0) seq_issue[in.seq] = now - 1;
     count_issued++;
   endfunction
 
@@ -805,6 +822,8 @@
     end
     expect_store = st_q.pop_front();
     count_stores++;
+    store_taken_tag   = st_tag;
+    store_taken_cycle = now;
     check(st_tag == expect_store.tag && st_wide == expect_store.wide, $sformatf(
           "store tag %0d wide %0d, expected tag %0d wide %0d",
           st_tag,
@@ -832,6 +851,10 @@
       in = rob.pop_front();
       last_progress = now;
       count_commits++;
+      if (in.seq >= 0) begin
+        seq_commit[in.seq] = now;
+        seq_commit_lane[in.seq] = lane;
+      end
       if (in.mem) begin
         if (in.store) begin
           st_q.push_back('{in.tag, in.wide, narrow(arch_rf[in.mem_reg], in.wide),
@@ -944,6 +967,7 @@
       if (tag_older(flushing_tag, rob[i].tag)) begin
         if (!rob[i].mem && rob[i].allocated) cb_owner[rob[i].cb_idx] = -1;
         if (rob[i].mem && !rob[i].store && !rob[i].data_in) ld_slot.delete(rob[i].ld_due);
+        if (rob[i].mem) lsq_allocations--;
       end else begin
         kept.push_back(rob[i]);
       end
