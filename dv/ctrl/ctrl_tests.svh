@@ -1273,6 +1273,1084 @@
     dump_registers();
   endtask
 
+  // source lookup among the loads of the LSQ
+
+  localparam int LOOKUP_HOLD = 100000;
+  localparam int DATA_BEFORE = 0;
+  localparam int DATA_IN = 1;
+  localparam int DATA_AFTER = 2;
+  localparam string DATA_NAME[3] = '{"before", "in", "after"};
+
+  // registers: 1 to 4 stable sources, 5 to 12 looked up, 13 to 15 blockers, 16 to 19 and
+  // 28 to 31 destinations, 20 to 27 fillers
+  function automatic int stable_reg();
+    /* verilator no_inline_task */
+    return pick(1, 4);
+  endfunction
+
+  function automatic int lookup_index(int seq);
+    foreach (rob[i]) begin
+      if (rob[i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit dispatched(int seq);
+    return seq_disp.exists(seq);
+  endfunction
+
+  function automatic bit issued(int seq);
+    return seq_issue.exists(seq);
+  endfunction
+
+  function automatic bit committed(int seq);
+    return seq_commit.exists(seq);
+  endfunction
+
+  function automatic bit reported(int seq);
+    int idx;
+    idx = lookup_index(seq);
+    return idx >= 0 && rob[idx].done;
+  endfunction
+
+  function automatic bit next_to_dispatch(int seq);
+    return prog.size() > 0 && prog[0].seq == seq;
+  endfunction
+
+  // the next item is a load or store that waits for a full LSQ
+  function automatic bit lsq_blocked();
+    return prog.size() > 0 && prog[0].mem && !mem_ready;
+  endfunction
+
+  function automatic bit store_taken_after(int seq, int after);
+    return store_taken_tag == tag_t'(seq_tag[seq]) && store_taken_cycle > after;
+  endfunction
+
+  // a load whose data waits until a test sends it
+  function automatic instr_t held_load(int register_index, bit wide);
+    /* verilator no_inline_task */
+    instr_t in;
+    in = mk_load(register_index, wide);
+    in.ld_delay = LOOKUP_HOLD;
+    return in;
+  endfunction
+
+  function automatic instr_t quick_load(int register_index);
+    /* verilator no_inline_task */
+    instr_t in;
+    in = mk_load(register_index, 1'($urandom_range(1)));
+    in.ld_delay = pick(1, 3);
+    return in;
+  endfunction
+
+  function automatic instr_t lookup_filler(bit loads_only);
+    /* verilator no_inline_task */
+    if (!loads_only && $urandom_range(99) < 30)
+      return mk_store(stable_reg(), 1'($urandom_range(1)));
+    return quick_load(pick(20, 27));
+  endfunction
+
+  localparam logic [OPC_W-1:0] READER_OPS[3] = '{OP_COPY, OP_ADD, OP_FMA};
+
+  // a copy, add or FMA that reads r in source slot and stable registers elsewhere
+  function automatic instr_t lookup_reader(int r, output int slot);
+    /* verilator no_inline_task */
+    instr_t in;
+    int src[NUM_SRC];
+    int kind;
+    logic [FMT_W-1:0] fmt;
+    kind = int'($urandom_range(2));
+    for (int i = 0; i < NUM_SRC; i++) src[i] = stable_reg();
+    if (kind == 0) begin
+      slot = 0;
+      fmt  = 3'($urandom_range(3));
+    end else begin
+      slot = int'($urandom_range(kind));
+      fmt  = 3'($urandom_range(2));
+    end
+    src[slot] = r;
+    in = mk_op(READER_OPS[kind], fmt, RM_TIES_EVEN, src[0], src[1], src[2], pick(16, 19));
+    return in;
+  endfunction
+
+  // load data whose low half differs from every value given
+  function automatic data_t distinct_data(data_t avoid[$]);
+    /* verilator no_inline_task */
+    data_t value;
+    bit clash;
+    do begin
+      value = {$urandom, $urandom, $urandom, $urandom};
+      clash = 1'b0;
+      foreach (avoid[i]) clash = clash || value[INT_W-1:0] == avoid[i][INT_W-1:0];
+    end while (clash);
+    return value;
+  endfunction
+
+  // what a reader in flight must see in slot, fixed by the model at its dispatch
+  function automatic data_t expected_operand(int seq, int slot);
+    int idx;
+    idx = lookup_index(seq);
+    check(idx >= 0 && !rob[idx].mem, $sformatf(
+          "testbench: item %0d is not an operation in flight", seq));
+    return idx >= 0 ? rob[idx].opnd[slot] : '0;
+  endfunction
+
+  // move the data of a waiting load to cycle at
+  function automatic void send_data(int seq, int at);
+    int idx;
+    idx = lookup_index(seq);
+    check(idx >= 0 && rob[idx].mem && !rob[idx].store && !rob[idx].data_in && at > cycle, $sformatf(
+          "testbench: item %0d is not a load waiting for data in cycle %0d", seq, at));
+    if (idx < 0 || !rob[idx].mem || rob[idx].store || rob[idx].data_in) return;
+    ld_slot.delete(rob[idx].ld_due);
+    rob[idx].ld_due = at;
+    ld_slot[at] = 1'b1;
+  endfunction
+
+  task automatic lookup_settle();
+    int start;
+    start = cycle;
+    while ((prog.size() > 0 || rob.size() > 0 || st_q.size() > 0) && !hung && cycle - start < 4000)
+      tick();
+    check(prog.size() == 0 && rob.size() == 0 && st_q.size() == 0, $sformatf(
+          "lookup case left %0d to dispatch, %0d in flight, %0d stores",
+          prog.size(),
+          rob.size(),
+          st_q.size()
+          ));
+    wait_cycles(2);
+  endtask
+
+  // the next load or store takes LSQ entry index, counting allocations from reset
+  task automatic lookup_align(int index);
+    int count;
+    lookup_settle();
+    count = ((index - lsq_allocations) % LSQ_DEPTH + LSQ_DEPTH) % LSQ_DEPTH;
+    for (int k = 0; k < count; k++) add_new(mk_store(stable_reg(), 1'($urandom_range(1))));
+    if (count > 0) lookup_settle();
+  endtask
+
+  function automatic int iq_waiting();
+    int count;
+    count = 0;
+    foreach (rob[i]) begin
+      if (!rob[i].mem && !rob[i].allocated) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int data_relation(int data_cycle, int reference);
+    if (data_cycle < reference) return DATA_BEFORE;
+    if (data_cycle == reference) return DATA_IN;
+    return DATA_AFTER;
+  endfunction
+
+  // step until cond holds, for at most limit cycles
+  `define LOOKUP_UNTIL(cond, limit, what) \
+    begin \
+      int lookup_start; \
+      lookup_start = cycle; \
+      while (!(cond) && !hung && cycle - lookup_start < (limit)) tick(); \
+      check(cond, $sformatf("testbench: %s not reached within %0d cycles", what, limit)); \
+    end
+
+  // load L1 commits and frees its entry, which a younger load L2 of the same register takes while
+  // an older reader of the register waits in the IQ
+
+  typedef struct {
+    int position;
+    int lane;
+    int delay;
+    int reader_wait;
+    int data;
+    int hold;
+    int producer;
+    bit pair_free;
+    bit store_held;
+  } realloc_t;
+
+  localparam int HOLD_BLOCKER = 0;
+  localparam int HOLD_CB_FULL = 1;
+  localparam int PRODUCER_FIRST = 0;
+  localparam int PRODUCER_LOAD = 1;
+  localparam int PRODUCER_OP = 2;
+  localparam string HOLD_NAME[2] = '{"a blocker", "a full CB"};
+  localparam string PRODUCER_NAME[3] = '{"L1", "a younger load", "an operation"};
+
+  int realloc_cases;
+  int realloc_made;
+  int realloc_delay[3];
+  int realloc_wait[4];
+  int realloc_data[3];
+  int realloc_lane[2];
+  int realloc_position[LSQ_DEPTH];
+  int realloc_hold[2];
+  int realloc_producer[3];
+  int realloc_pair_free;
+  int realloc_store_held;
+
+  localparam string WAIT_NAME[4] = '{"1", "2", "3 to 7", "8 or more"};
+
+  function automatic int wait_bin(int cycles);
+    if (cycles <= 2) return cycles - 1;
+    if (cycles <= 7) return 2;
+    return 3;
+  endfunction
+
+  task automatic realloc_case(realloc_t rc);
+    instr_t store_ahead;
+    instr_t prior;
+    instr_t first;
+    instr_t blocker_load;
+    instr_t blocker;
+    instr_t writer;
+    instr_t reader;
+    instr_t second;
+    instr_t filler;
+    int slot;
+    int last_filler;
+    int x;
+    int y;
+    int ahead;
+    int fill_a;
+    int fill_b;
+    int fill_c;
+    int free_cycle;
+    int push_cycle;
+    int blocker_due;
+    int issue_guess;
+    int due;
+    int first_index;
+    int bin;
+    bit made;
+    data_t avoid[$];
+
+    x = pick(5, 12);
+    y = pick(13, 15);
+    ahead = int'(rc.store_held) + int'(rc.pair_free);
+    lookup_align(rc.position - ahead);
+    st_ready_pct = rc.store_held ? 0 : 100;
+
+    // L1 takes entry position, and exactly 15 loads and stores between it and L2 put L2 there too
+    fill_a = pick(rc.producer == PRODUCER_LOAD ? 1 : 0, 5);
+    fill_b = pick(0, 14 - ahead - fill_a < 6 ? 14 - ahead - fill_a : 6);
+    fill_c = 14 - fill_a - fill_b;
+    if (rc.store_held) begin
+      store_ahead = mk_store(stable_reg(), 1'($urandom_range(1)));
+      add(store_ahead);
+    end
+    if (rc.pair_free) prior = held_load(pick(16, 17), 1'($urandom_range(1)));
+    else prior = mk_op(OP_COPY, FMT_D64_DPD, RM_TIES_EVEN, stable_reg(), 0, 0, pick(16, 17));
+    add(prior);
+    first = held_load(x, 1'($urandom_range(1)));
+    add(first);
+    for (int k = 0; k < fill_a; k++) begin
+      filler = (rc.producer == PRODUCER_LOAD && k == fill_a - 1) ? quick_load(x) :
+          lookup_filler(rc.store_held);
+      add(filler);
+    end
+    if (rc.producer == PRODUCER_OP) begin
+      writer = mk_op(OP_ADD, FMT_D128_DPD, RM_TIES_EVEN, stable_reg(), stable_reg(), 0, x);
+      add(writer);
+    end
+    blocker_load = held_load(y, 1'($urandom_range(1)));
+    add(blocker_load);
+    for (int k = 0; k < fill_b; k++) add_new(lookup_filler(rc.store_held));
+    if (rc.hold == HOLD_BLOCKER) begin
+      blocker = mk_op(OP_ADD, FMT_D64_DPD, RM_TIES_EVEN, y, stable_reg(), 0, pick(28, 31));
+      add(blocker);
+    end else begin
+      // these fill the CB behind the held load, so the reader waits for room
+      for (int k = 0; k < CB_ENTRIES; k++) begin
+        filler = mk_op(OP_ADD, 3'($urandom_range(2)), RM_TIES_EVEN, stable_reg(), stable_reg(), 0,
+                       pick(28, 31));
+        add(filler);
+      end
+    end
+    reader = lookup_reader(x, slot);
+    add(reader);
+    for (int k = 0; k < fill_c; k++) begin
+      filler = lookup_filler(rc.store_held);
+      add(filler);
+      last_filler = filler.seq;
+    end
+
+    // the older operation waits for L1 so that both commit in one cycle
+    if (rc.lane == 1 && !rc.pair_free) begin
+      `LOOKUP_UNTIL(dispatched(prior.seq) && (!rc.store_held || committed(store_ahead.seq)), 100,
+                        "store ahead committed")
+      commit_hold = 1'b1;
+    end
+
+    // the reader and the fillers are in, or the LSQ is full
+    `LOOKUP_UNTIL(dispatched(reader.seq) && (dispatched(last_filler) || lsq_blocked()), 300,
+                      "reader and fillers dispatched")
+    if (rc.lane == 0 && !rc.pair_free) begin
+      `LOOKUP_UNTIL(committed(prior.seq), 100, "older operation committed")
+    end
+
+    // L1 commits in the chosen lane
+    if (rc.pair_free) begin
+      if (rc.lane == 0) begin
+        send_data(prior.seq, cycle + 1);
+        send_data(first.seq, cycle + 3);
+      end else begin
+        send_data(first.seq, cycle + 1);
+        send_data(prior.seq, cycle + 2);
+      end
+    end else begin
+      send_data(first.seq, cycle + 1);
+    end
+    if (commit_hold) begin
+      `LOOKUP_UNTIL(reported(first.seq), 100, "L1 reported")
+      commit_hold = 1'b0;
+    end
+    `LOOKUP_UNTIL(committed(first.seq), 100, "L1 committed")
+    free_cycle = seq_commit[first.seq];
+    if (rc.store_held) begin
+      wait_cycles(pick(0, 2));
+      st_ready_pct = 100;
+      `LOOKUP_UNTIL(store_taken_after(store_ahead.seq, free_cycle), 100, "held store taken")
+      free_cycle = store_taken_cycle;
+    end
+
+    // L2 after the free, and the reader released reader_wait cycles after L2's dispatch
+    `LOOKUP_UNTIL(dispatched(last_filler) && cycle >= free_cycle + rc.delay - 1, 100,
+                      "fillers dispatched")
+    push_cycle = cycle;
+    second = held_load(x, 1'($urandom_range(1)));
+    avoid.push_back(expected_operand(reader.seq, slot));
+    second.ld_data = distinct_data(avoid);
+    add(second);
+    blocker_due = rc.hold == HOLD_BLOCKER ? push_cycle + rc.reader_wait :
+        push_cycle + (rc.reader_wait > 3 ? rc.reader_wait - 3 : 1);
+    send_data(blocker_load.seq, blocker_due);
+    `LOOKUP_UNTIL(dispatched(second.seq), 50, "L2 dispatched")
+    issue_guess = blocker_due + (rc.hold == HOLD_BLOCKER ? 1 : 3);
+    case (rc.data)
+      DATA_BEFORE: begin
+        due = issue_guess - 1 - int'($urandom_range(2));
+        if (due == blocker_due) due--;
+      end
+      DATA_IN: due = issue_guess;
+      default: due = issue_guess + pick(1, 4);
+    endcase
+    if (due <= cycle) due = cycle + 1;
+    send_data(second.seq, due);
+    lookup_settle();
+    st_ready_pct = 100;
+    commit_hold  = 1'b0;
+
+    // count what the case reached
+    realloc_cases++;
+    first_index = seq_lsq_index[first.seq];
+    made = dispatched(second.seq) && committed(first.seq) && issued(reader.seq) &&
+        seq_data.exists(second.seq);
+    made = made && seq_lsq_index[second.seq] == first_index + LSQ_DEPTH;
+    made = made && seq_disp[reader.seq] < seq_commit[first.seq];
+    made = made && seq_disp[second.seq] > free_cycle;
+    made = made && seq_issue[reader.seq] > seq_disp[second.seq];
+    if (!made) return;
+    realloc_made++;
+    bin = seq_disp[second.seq] - free_cycle - 1;
+    if (bin > 2) bin = 2;
+    realloc_delay[bin]++;
+    bin = wait_bin(seq_issue[reader.seq] - seq_disp[second.seq]);
+    realloc_wait[bin]++;
+    bin = data_relation(seq_data[second.seq], seq_issue[reader.seq]);
+    realloc_data[bin]++;
+    bin = seq_commit_lane[first.seq];
+    realloc_lane[bin]++;
+    bin = first_index % LSQ_DEPTH;
+    realloc_position[bin]++;
+    realloc_hold[rc.hold]++;
+    realloc_producer[rc.producer]++;
+    if (rc.pair_free && seq_commit[prior.seq] == seq_commit[first.seq]) realloc_pair_free++;
+    if (rc.store_held && store_taken_cycle > seq_commit[first.seq]) realloc_store_held++;
+  endtask
+
+  function automatic int realloc_wait_pick();
+    /* verilator no_inline_task */
+    int choices[6] = '{1, 2, 3, 5, 9, 20};
+    return choices[$urandom_range(5)];
+  endfunction
+
+  task automatic test_lsq_realloc();
+    realloc_t rc;
+    int count;
+    int delays[4] = '{1, 2, 3, 5};
+    int waits[6] = '{1, 2, 3, 6, 12, 25};
+    preload();
+    count = 0;
+
+    // timing, behind a blocker
+    foreach (delays[d]) begin
+      foreach (waits[w]) begin
+        for (int data = 0; data < 3; data++) begin
+          if (waits[w] == 1 && data == DATA_BEFORE) continue;
+          rc.position = count % LSQ_DEPTH;
+          rc.lane = (count / LSQ_DEPTH) % 2;
+          rc.delay = delays[d];
+          rc.reader_wait = waits[w];
+          rc.data = data;
+          rc.hold = HOLD_BLOCKER;
+          rc.producer = count % 3;
+          rc.pair_free = 1'b0;
+          rc.store_held = 1'b0;
+          realloc_case(rc);
+          count++;
+          if (hung) return;
+        end
+      end
+    end
+
+    // every entry and commit lane, with two entries freed at once, a held store and a full CB
+    for (int position = 0; position < LSQ_DEPTH; position++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          rc.position = position;
+          rc.lane = lane;
+          rc.delay = pick(1, 3);
+          rc.reader_wait = realloc_wait_pick();
+          rc.data = int'($urandom_range(rc.reader_wait == 1 ? 1 : 0, 2));
+          rc.hold = variant == 3 ? HOLD_CB_FULL : HOLD_BLOCKER;
+          rc.producer = int'($urandom_range(2));
+          rc.pair_free = variant == 1;
+          rc.store_held = variant == 2;
+          realloc_case(rc);
+          if (hung) return;
+        end
+      end
+    end
+
+    $display("reallocation: %0d of %0d cases reached", realloc_made, realloc_cases);
+    $display("  delay after the free 1, 2, 3+: %0d %0d %0d", realloc_delay[0], realloc_delay[1],
+             realloc_delay[2]);
+    $display("  reader wait 1, 2, 3-7, 8+: %0d %0d %0d %0d", realloc_wait[0], realloc_wait[1],
+             realloc_wait[2], realloc_wait[3]);
+    $display("  L2 data before, in, after the reader's issue: %0d %0d %0d", realloc_data[0],
+             realloc_data[1], realloc_data[2]);
+    $display("  L1 commit lane 0, 1: %0d %0d; blocker %0d, full CB %0d", realloc_lane[0],
+             realloc_lane[1], realloc_hold[0], realloc_hold[1]);
+    $display(
+        "  producer L1, younger load, operation: %0d %0d %0d; two entries freed at once %0d, held store %0d",
+        realloc_producer[0], realloc_producer[1], realloc_producer[2], realloc_pair_free,
+        realloc_store_held);
+    check(realloc_made * 10 >= realloc_cases * 9, $sformatf(
+          "only %0d of %0d reallocation cases reached", realloc_made, realloc_cases));
+    for (int i = 0; i < 3; i++)
+      check(realloc_delay[i] > 0, $sformatf(
+            "no reallocation %0d%0s cycles after the free", i + 1, i == 2 ? " or more" : ""));
+    for (int i = 0; i < 4; i++)
+      check(realloc_wait[i] > 0, $sformatf("no reader waited %s cycles after L2", WAIT_NAME[i]));
+    for (int i = 0; i < 3; i++)
+      check(realloc_data[i] > 0, $sformatf("no L2 data %s the reader's issue", DATA_NAME[i]));
+    for (int i = 0; i < 2; i++)
+      check(realloc_lane[i] > 0, $sformatf("no L1 commit in lane %0d", i));
+    for (int i = 0; i < LSQ_DEPTH; i++)
+      check(realloc_position[i] > 0, $sformatf("no reallocation of entry %0d", i));
+    for (int i = 0; i < 2; i++)
+      check(realloc_hold[i] > 0, $sformatf("no reader held by %s", HOLD_NAME[i]));
+    for (int i = 0; i < 3; i++)
+      check(realloc_producer[i] > 0, $sformatf("no reader whose producer is %s", PRODUCER_NAME[i]));
+    check(realloc_pair_free > 0, "no case freed two entries in one cycle");
+    check(realloc_store_held > 0, "no case held the free behind a store");
+    dump_registers();
+  endtask
+
+  // a load and its reader dispatched in one cycle, in both lane orders
+
+  int pair_cases;
+  int pair_made;
+  int pair_bins  [2] [3];
+  int pair_next  [2];
+
+  task automatic pair_case(bit reader_first, int unblock, int data, bit older_load, int position);
+    instr_t blocker_load;
+    instr_t blocker;
+    instr_t older;
+    instr_t load;
+    instr_t reader;
+    int slot;
+    int x;
+    int y;
+    int pair_cycle;
+    int unblock_at;
+    int due;
+    int reference;
+    int younger_tag;
+    int older_tag;
+    int bin;
+    bit made;
+    data_t avoid[$];
+
+    x = pick(5, 12);
+    y = pick(13, 15);
+    lookup_align(position - int'(unblock >= 2) - int'(older_load));
+    avoid.push_back(spec_rf[x]);
+    if (unblock >= 2) begin
+      blocker_load = held_load(y, 1'($urandom_range(1)));
+      add(blocker_load);
+      blocker = mk_op(OP_ADD, FMT_D64_DPD, RM_TIES_EVEN, y, stable_reg(), 0, pick(28, 31));
+      add(blocker);
+    end
+    if (older_load) begin
+      older = held_load(x, 1'($urandom_range(1)));
+      add(older);
+      avoid.push_back(older.ld_data);
+    end
+    load = held_load(x, 1'($urandom_range(1)));
+    load.ld_data = distinct_data(avoid);
+    reader = lookup_reader(x, slot);
+    if (reader_first) begin
+      reader.gap = 2;
+      add(reader);
+      add(load);
+    end else begin
+      load.gap = 2;
+      add(load);
+      add(reader);
+    end
+    `LOOKUP_UNTIL(dispatched(load.seq) && dispatched(reader.seq), 60, "load and reader dispatched")
+    pair_cycle = seq_disp[load.seq];
+    unblock_at = pair_cycle + unblock;
+    if (unblock >= 2) send_data(blocker_load.seq, unblock_at - 1);
+    case (data)
+      DATA_BEFORE: due = pair_cycle + 1 + int'($urandom_range(unblock - 3));
+      DATA_IN: due = unblock_at;
+      default: due = unblock_at + pick(1, 3);
+    endcase
+    send_data(load.seq, due);
+    if (older_load) begin
+      due = pair_cycle + 1 + int'($urandom_range(unblock + 1));
+      if (due == unblock_at - 1 && unblock >= 2) due++;
+      send_data(older.seq, due);
+    end
+    lookup_settle();
+
+    pair_cases++;
+    younger_tag = reader_first ? seq_tag[load.seq] : seq_tag[reader.seq];
+    older_tag = reader_first ? seq_tag[reader.seq] : seq_tag[load.seq];
+    made = seq_disp[reader.seq] == pair_cycle && issued(reader.seq) && seq_data.exists(load.seq);
+    made = made && younger_tag == int'(tag_t'(older_tag + 1));
+    if (!made) return;
+    pair_made++;
+
+    // a reader of the load could issue once the blocker has, the other one issues on its own
+    if (reader_first) reference = seq_issue[reader.seq];
+    else if (unblock >= 2) reference = seq_issue[blocker.seq] + 1;
+    else reference = pair_cycle + 1;
+    bin = data_relation(seq_data[load.seq], reference);
+    pair_bins[reader_first][bin]++;
+    if (unblock == 1) pair_next[reader_first]++;
+  endtask
+
+  task automatic test_lsq_pair();
+    int count;
+    preload();
+    count = 0;
+    for (int order = 0; order < 2; order++) begin
+      for (int unblock = 1; unblock <= 6; unblock++) begin
+        for (int data = 0; data < 3; data++) begin
+          for (int rep = 0; rep < 2; rep++) begin
+            if (data == DATA_BEFORE && unblock < 3) continue;
+            pair_case(order != 0, unblock, data, order != 0 && rep == 1, count % LSQ_DEPTH);
+            count++;
+            if (hung) return;
+          end
+        end
+      end
+    end
+    $display("pairs: %0d of %0d dispatched together", pair_made, pair_cases);
+    for (int order = 0; order < 2; order++)
+      $display(
+          "  %s: data before %0d, in %0d, after %0d; reader free in the next cycle %0d",
+          order != 0 ? "reader older" : "load older",
+          pair_bins[order][0],
+          pair_bins[order][1],
+          pair_bins[order][2],
+          pair_next[order]
+      );
+    check(pair_made == pair_cases, $sformatf(
+          "%0d of %0d load and reader pairs dispatched in one cycle", pair_made, pair_cases));
+    for (int order = 0; order < 2; order++) begin
+      for (int i = 0; i < 3; i++)
+      check(pair_bins[order][i] > 0, $sformatf(
+            "no pair with the %s and load data %s the reader's issue",
+            order != 0 ? "reader older" : "load older",
+            DATA_NAME[i]
+            ));
+      check(pair_next[order] > 0, "no pair whose reader could issue in the next cycle");
+    end
+    dump_registers();
+  endtask
+
+  // tags that wrap past 127 while loads are in flight
+
+  int wrap_groups;
+  int wrap_older;
+  int wrap_younger;
+
+  task automatic wrap_group(int split, int order);
+    instr_t items[10];
+    int load_reg[10];
+    int reader_src[10][2];
+    int reg_a;
+    int reg_b;
+    int reg_c;
+    int burn;
+    int at;
+    int slot;
+    int loads[$];
+
+    lookup_settle();
+    reg_a = pick(5, 7);
+    reg_b = pick(8, 10);
+    reg_c = pick(11, 12);
+    foreach (load_reg[i]) load_reg[i] = -1;
+    load_reg[0] = reg_a;
+    load_reg[2] = reg_b;
+    load_reg[4] = reg_a;
+    load_reg[6] = reg_c;
+    load_reg[8] = reg_b;
+    reader_src[1] = '{reg_a, reg_b};
+    reader_src[3] = '{reg_b, reg_a};
+    reader_src[5] = '{reg_a, reg_b};
+    reader_src[7] = '{reg_c, reg_a};
+    reader_src[9] = '{reg_b, reg_c};
+
+    // tags up to the group, whose item split takes tag 0
+    burn = int'(tag_t'(tag_t'(-split) - next_tag));
+    for (int k = 0; k < burn; k++) begin
+      instr_t item;
+      if (k % 2 == 0)
+        item = mk_op(
+            OP_ADD, FMT_D64_DPD, RM_TIES_EVEN, stable_reg(), stable_reg(), 0, pick(28, 31)
+        );
+      else item = mk_store(stable_reg(), 1'($urandom_range(1)));
+      add(item);
+    end
+    for (int i = 0; i < 10; i++) begin
+      instr_t item;
+      logic [FMT_W-1:0] fmt;
+      fmt = 3'($urandom_range(2));
+      if (load_reg[i] >= 0) begin
+        item = held_load(load_reg[i], 1'($urandom_range(1)));
+        loads.push_back(i);
+      end else begin
+        item =
+            mk_op(OP_ADD, fmt, RM_TIES_EVEN, reader_src[i][0], reader_src[i][1], 0, pick(16, 19));
+      end
+      add(item);
+      items[i] = item;
+    end
+    `LOOKUP_UNTIL(dispatched(items[9].seq), 200, "wrap group dispatched")
+    check(seq_tag[items[split].seq] == 0, $sformatf(
+          "testbench: item %0d of the wrap group has tag %0d", split, seq_tag[items[split].seq]));
+
+    // data in program order, reversed or shuffled
+    if (order == 1) loads.reverse();
+    if (order == 2) loads.shuffle();
+    at = cycle + 1;
+    foreach (loads[k]) begin
+      send_data(items[loads[k]].seq, at);
+      at += pick(1, 3);
+    end
+    lookup_settle();
+    wrap_groups++;
+
+    for (int r = 1; r < 10; r += 2) begin
+      int reader_tag;
+      if (!issued(items[r].seq)) continue;
+      reader_tag = seq_tag[items[r].seq];
+      for (int s = 0; s < 2; s++) begin
+        int producer;
+        producer = -1;
+        for (int i = 0; i < r; i++) if (load_reg[i] == reader_src[r][s]) producer = i;
+        if (producer >= 0 && seq_tag[items[producer].seq] > reader_tag) wrap_older++;
+        for (int i = r + 1; i < 10; i++) begin
+          if (load_reg[i] == reader_src[r][s] && seq_disp[items[i].seq] < seq_issue[items[r].seq] &&
+              seq_tag[items[i].seq] < reader_tag)
+            wrap_younger++;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_lsq_wrap();
+    preload();
+    for (int split = 1; split <= 9; split++) begin
+      for (int order = 0; order < 3; order++) begin
+        wrap_group(split, order);
+        if (hung) return;
+      end
+    end
+    $display("wrap: %0d groups, %0d lookups of an older load across the wrap, %0d of a younger one",
+             wrap_groups, wrap_older, wrap_younger);
+    check(wrap_older > 0, "no reader after the wrap took an older load before it");
+    check(wrap_younger > 0, "no reader before the wrap passed over a younger load after it");
+    dump_registers();
+  endtask
+
+  // flushes that remove a load and its reader, or a younger load beside an older reader
+
+  int flush_load_made;
+  int flush_in_dispatch;
+  int flush_reuse;
+  int flush_beside_reuse;
+  int flush_younger_made;
+  int flush_younger_done;
+  int flush_younger_waiting;
+  int flush_younger_in_dispatch;
+  int flush_younger_reuse;
+  int flush_reader_ahead;
+
+  // a reader dispatched after the flush and ahead of the new load waits beside it
+  function automatic void count_reader_ahead(int reader_seq, int load_seq);
+    bit beside;
+    beside = issued(reader_seq) && seq_disp[reader_seq] <= seq_disp[load_seq];
+    if (beside && seq_issue[reader_seq] > seq_disp[load_seq]) flush_reader_ahead++;
+  endfunction
+
+  // the load is next to dispatch, and the reader goes beside it
+  function automatic bit reader_beside(int load_seq, int reader_seq);
+    return next_to_dispatch(load_seq) && prog.size() > 1 && prog[1].seq == reader_seq &&
+        prog[1].gap == 0;
+  endfunction
+
+  // flush tag set at the load, given the tag that it takes when it is next to dispatch
+  function automatic tag_t tag_before(int seq);
+    if (dispatched(seq)) return tag_t'(seq_tag[seq]) - 1'b1;
+    return next_tag - 1'b1;
+  endfunction
+
+  task automatic flush_load_case(int offset, int later, int data, bit survivor, int position);
+    instr_t blocker_load;
+    instr_t blocker;
+    instr_t survivor_reader;
+    instr_t load;
+    instr_t reader;
+    instr_t fresh_load;
+    instr_t fresh_reader;
+    instr_t ahead_reader;
+    bit reader_ahead;
+    int slot;
+    int x;
+    int y;
+    int flush_cycle;
+    int push_cycle;
+    int release_at;
+    int due;
+    bit made;
+    bit reused;
+    data_t avoid[$];
+
+    x = pick(5, 12);
+    y = pick(13, 15);
+    lookup_align(position - int'(survivor));
+    if (survivor) begin
+      blocker_load = held_load(y, 1'($urandom_range(1)));
+      add(blocker_load);
+      blocker = mk_op(OP_ADD, FMT_D64_DPD, RM_TIES_EVEN, y, stable_reg(), 0, pick(28, 31));
+      add(blocker);
+      survivor_reader = lookup_reader(x, slot);
+      add(survivor_reader);
+    end
+    load = held_load(x, 1'($urandom_range(1)));
+    add(load);
+    reader = lookup_reader(x, slot);
+    reader.gap = int'($urandom_range(2));
+    add(reader);
+
+    // flush at the load while its reader waits, or in the reader's dispatch cycle
+    if (offset == 0) begin
+      `LOOKUP_UNTIL(next_to_dispatch(reader.seq) || reader_beside(load.seq, reader.seq), 60,
+                        "reader next to dispatch")
+      force_flush_tag = tag_before(load.seq);
+    end else begin
+      `LOOKUP_UNTIL(dispatched(reader.seq) && cycle >= seq_disp[reader.seq] + offset - 1, 60,
+                    "reader dispatched")
+      force_flush_tag = tag_before(load.seq);
+    end
+    force_flush = 1'b1;
+    tick();
+    flush_cycle = cycle;
+
+    // new loads and readers in the freed entries, the older reader released after them
+    while (cycle < flush_cycle + later - 1) tick();
+    push_cycle   = cycle;
+    reader_ahead = survivor && $urandom_range(1) != 0;
+    if (reader_ahead) begin
+      ahead_reader = lookup_reader(x, slot);
+      add(ahead_reader);
+    end
+    fresh_load = held_load(x, 1'($urandom_range(1)));
+    if (reader_ahead) fresh_load.gap = int'($urandom_range(1));
+    avoid.push_back(spec_rf[x]);
+    fresh_load.ld_data = distinct_data(avoid);
+    add(fresh_load);
+    fresh_reader = lookup_reader(x, slot);
+    add(fresh_reader);
+    add_new(quick_load(pick(20, 27)));
+    release_at = push_cycle + pick(1, 4);
+    if (survivor) send_data(blocker_load.seq, release_at);
+    `LOOKUP_UNTIL(dispatched(fresh_load.seq), 30, "new load dispatched")
+
+    // the older reader issues in the cycle after release_at
+    case (data)
+      DATA_BEFORE: due = release_at - 1;
+      DATA_IN: due = release_at + 1;
+      default: due = release_at + pick(2, 4);
+    endcase
+    if (due <= cycle) due = cycle + 1;
+    if (due == release_at) due++;
+    send_data(fresh_load.seq, due);
+    lookup_settle();
+
+    made = dispatched(reader.seq) && !issued(reader.seq) && !committed(load.seq);
+    made = made && seq_disp[reader.seq] <= flush_cycle;
+    if (!made) return;
+    flush_load_made++;
+    if (seq_disp[reader.seq] == flush_cycle) flush_in_dispatch++;
+    reused = seq_lsq_index[fresh_load.seq] == seq_lsq_index[load.seq];
+    if (reused && issued(fresh_reader.seq)) flush_reuse++;
+    if (survivor) begin
+      reused = issued(survivor_reader.seq);
+      if (reused && seq_issue[survivor_reader.seq] > seq_disp[fresh_load.seq]) flush_beside_reuse++;
+    end
+    if (reader_ahead) count_reader_ahead(ahead_reader.seq, fresh_load.seq);
+  endtask
+
+  task automatic flush_younger_case(int offset, bit younger_data, int later, int reader_wait,
+                                    int position);
+    instr_t blocker_load;
+    instr_t blocker;
+    instr_t reader;
+    instr_t younger;
+    instr_t younger_reader;
+    instr_t fresh_load;
+    instr_t fresh_reader;
+    instr_t ahead_reader;
+    bit reader_ahead;
+    int slot;
+    int x;
+    int y;
+    int flush_cycle;
+    int push_cycle;
+    int due;
+    bit older_load;
+    bit made;
+    data_t avoid[$];
+
+    x = pick(5, 12);
+    y = pick(13, 15);
+    older_load = 1'($urandom_range(1));
+    lookup_align(position - 1 - int'(older_load));
+    blocker_load = held_load(y, 1'($urandom_range(1)));
+    add(blocker_load);
+    // an older load with data stays uncommitted behind the held one and supplies the reader
+    if (older_load) add_new(quick_load(x));
+    blocker = mk_op(OP_ADD, FMT_D64_DPD, RM_TIES_EVEN, y, stable_reg(), 0, pick(28, 31));
+    add(blocker);
+    reader = lookup_reader(x, slot);
+    add(reader);
+    younger = younger_data ? quick_load(x) : held_load(x, 1'($urandom_range(1)));
+    younger.gap = 1;
+    add(younger);
+    younger_reader = lookup_reader(x, slot);
+    add(younger_reader);
+
+    if (offset == 0) begin
+      `LOOKUP_UNTIL(next_to_dispatch(younger.seq) && dispatched(reader.seq), 60,
+                        "younger load next to dispatch")
+    end else begin
+      `LOOKUP_UNTIL(dispatched(younger.seq) && cycle >= seq_disp[younger.seq] + offset - 1, 60,
+                    "younger load dispatched")
+    end
+    force_flush_tag = tag_t'(seq_tag[reader.seq]);
+    force_flush = 1'b1;
+    tick();
+    flush_cycle = cycle;
+
+    while (cycle < flush_cycle + later - 1) tick();
+    push_cycle   = cycle;
+    reader_ahead = $urandom_range(1) != 0;
+    if (reader_ahead) begin
+      ahead_reader = lookup_reader(x, slot);
+      add(ahead_reader);
+    end
+    fresh_load = held_load(x, 1'($urandom_range(1)));
+    if (reader_ahead) fresh_load.gap = int'($urandom_range(1));
+    avoid.push_back(expected_operand(reader.seq, slot));
+    fresh_load.ld_data = distinct_data(avoid);
+    add(fresh_load);
+    fresh_reader = lookup_reader(x, slot);
+    add(fresh_reader);
+    send_data(blocker_load.seq, push_cycle + reader_wait);
+    `LOOKUP_UNTIL(dispatched(fresh_load.seq), 30, "new load dispatched")
+    due = push_cycle + reader_wait + pick(0, 3);
+    if (due == push_cycle + reader_wait) due--;
+    if (due <= cycle) due = cycle + 1;
+    send_data(fresh_load.seq, due);
+    lookup_settle();
+
+    made = dispatched(younger.seq) && !committed(younger.seq) && issued(reader.seq);
+    made = made && seq_disp[younger.seq] <= flush_cycle;
+    made = made && seq_issue[reader.seq] > seq_disp[fresh_load.seq];
+    made = made && seq_lsq_index[fresh_load.seq] == seq_lsq_index[younger.seq];
+    if (!made) return;
+    flush_younger_made++;
+    if (seq_disp[younger.seq] == flush_cycle) flush_younger_in_dispatch++;
+    else if (seq_data.exists(younger.seq) && seq_data[younger.seq] < flush_cycle)
+      flush_younger_done++;
+    else flush_younger_waiting++;
+    if (issued(fresh_reader.seq)) flush_younger_reuse++;
+    if (reader_ahead) count_reader_ahead(ahead_reader.seq, fresh_load.seq);
+  endtask
+
+  task automatic test_lsq_flush();
+    int count;
+    preload();
+    count = 0;
+    for (int offset = 0; offset <= 4; offset++) begin
+      for (int later = 1; later <= 3; later++) begin
+        for (int survivor = 0; survivor < 2; survivor++) begin
+          flush_load_case(offset, later, count % 3, survivor != 0, count % LSQ_DEPTH);
+          count++;
+          if (hung) return;
+        end
+      end
+    end
+    // a younger load with data is flushed after its data has come
+    for (int offset = 0; offset <= 4; offset++) begin
+      for (int data = 0; data < 2; data++) begin
+        for (int later = 1; later <= 3; later++) begin
+          int flush_offset;
+          int reader_wait;
+          flush_offset = data != 0 && offset > 0 ? offset + 2 : offset;
+          reader_wait  = pick(1, 5);
+          flush_younger_case(flush_offset, data != 0, later, reader_wait, count % LSQ_DEPTH);
+          count++;
+          if (hung) return;
+        end
+      end
+    end
+    $display(
+        "flushed load and reader: %0d (%0d in the reader's dispatch cycle), entry reused %0d, older reader beside it %0d",
+        flush_load_made, flush_in_dispatch, flush_reuse, flush_beside_reuse);
+    $display(
+        "flushed younger load beside an older reader: %0d (in its dispatch cycle %0d, with data %0d, waiting %0d), entry reused %0d",
+        flush_younger_made, flush_younger_in_dispatch, flush_younger_done, flush_younger_waiting,
+        flush_younger_reuse);
+    $display("readers dispatched after the flush and ahead of the new load: %0d",
+             flush_reader_ahead);
+    check(flush_load_made > 0, "no flush removed a load while its reader waited");
+    check(flush_in_dispatch > 0, "no flush came in the reader's dispatch cycle");
+    check(flush_load_made - flush_in_dispatch > 0, "no flush came after the reader's dispatch");
+    check(flush_reuse > 0, "no new load and reader took a flushed entry");
+    check(flush_beside_reuse > 0, "no older reader looked up beside a reused entry");
+    check(flush_younger_made > 0, "no flush removed a younger load while an older reader waited");
+    check(flush_younger_in_dispatch > 0, "no younger load was flushed in its dispatch cycle");
+    check(flush_younger_done > 0, "no flushed younger load had its data");
+    check(flush_younger_waiting > 0, "no flushed younger load was waiting for data");
+    check(flush_younger_reuse > 0, "no new reader took the load in the freed entry");
+    check(flush_reader_ahead > 0, "no reader dispatched after a flush waited beside a newer load");
+    dump_registers();
+  endtask
+
+  // reset with the IQ full of readers waiting on loads, then a load and a reader at once
+
+  int reset_full;
+  int reset_pairs[2];
+
+  task automatic reset_case(int length, bit reader_first, int loads, int position);
+    instr_t load;
+    instr_t reader;
+    instr_t later_reader;
+    instr_t stale_reader;
+    int slot;
+    int x;
+    bit taken;
+
+    // readers of a load with data go ahead into the pipes and the CB
+    lookup_align(position);
+    add_new(quick_load(13));
+    for (int k = 0; k < 3; k++) begin
+      reader = lookup_reader(13, slot);
+      add(reader);
+    end
+    for (int k = 0; k < loads; k++) add_new(held_load(5 + k, 1'($urandom_range(1))));
+    for (int k = 0; k < 12; k++) begin
+      reader = lookup_reader(5 + k % loads, slot);
+      add(reader);
+    end
+    `LOOKUP_UNTIL(iq_waiting() == IQ_DEPTH && !op_ready, 200, "IQ full of waiting readers")
+    wait_cycles(int'($urandom_range(3)));
+    if (iq_waiting() == IQ_DEPTH && !op_ready) reset_full++;
+
+    // offered through the reset, taken in the first cycle after it
+    prog.delete();
+    x = pick(9, 12);
+    load = mk_load(x, 1'($urandom_range(1)));
+    load.ld_delay = reader_first ? 8 : pick(1, 3);
+    reader = lookup_reader(x, slot);
+    if (reader_first) begin
+      add(reader);
+      add(load);
+      later_reader = lookup_reader(x, slot);
+      add(later_reader);
+    end else begin
+      add(load);
+      add(reader);
+    end
+    stale_reader = lookup_reader(5, slot);
+    add(stale_reader);
+    reset_left = length;
+    wait_cycles(length + 2);
+    lookup_settle();
+    taken = dispatched(load.seq) && dispatched(reader.seq);
+    taken = taken && seq_disp[load.seq] == reset_exit_cycle;
+    taken = taken && seq_disp[reader.seq] == reset_exit_cycle;
+    check(taken, $sformatf(
+          "load and reader not both taken in the first cycle after a %0d-cycle reset", length));
+    if (taken) reset_pairs[reader_first]++;
+
+    // a reader older than the load has no producer in flight, and the queues are empty
+    if (reader_first) begin
+      int issue_cycle;
+      issue_cycle = issued(reader.seq) ? seq_issue[reader.seq] : -1;
+      check(issue_cycle == reset_exit_cycle + 1, $sformatf(
+            "reader taken beside a younger load after reset issued in cycle %0d, expected %0d",
+            issue_cycle,
+            reset_exit_cycle + 1
+            ));
+    end
+    check(issued(stale_reader.seq), "reader of a register loaded before the reset never issued");
+    preload();
+  endtask
+
+  task automatic test_lsq_reset();
+    int count;
+    preload();
+    count = 0;
+    for (int length = 1; length <= 3; length++) begin
+      for (int order = 0; order < 2; order++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          reset_case(length, order != 0, 1 + variant, (count * 5) % LSQ_DEPTH);
+          count++;
+          if (hung) return;
+        end
+      end
+    end
+    $display(
+        "reset with the IQ full of waiting readers: %0d; first-cycle pairs, load older %0d, reader older %0d",
+        reset_full, reset_pairs[0], reset_pairs[1]);
+    check(reset_full == count, $sformatf(
+          "the IQ was full of waiting readers at %0d of %0d resets", reset_full, count));
+    check(reset_pairs[0] > 0 && reset_pairs[1] > 0, "a first-cycle pair order never ran");
+    dump_registers();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1314,6 +2392,11 @@
       "status_serial": test_status_serial();
       "dyn_round": test_dyn_round();
       "illegal": test_illegal();
+      "lsq_realloc": test_lsq_realloc();
+      "lsq_pair": test_lsq_pair();
+      "lsq_wrap": test_lsq_wrap();
+      "lsq_flush": test_lsq_flush();
+      "lsq_reset": test_lsq_reset();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
