@@ -102,6 +102,7 @@ class vdf_core;
   longint                         add_out_cycle          [128];
   longint                         op_accepts;
   longint                         load_accepts;
+  longint                         mem_accepts;
   longint                         open_reads;
   longint                         queued_checks;
 
@@ -694,6 +695,8 @@ class vdf_core;
     ins.doomed = spec.behind_trap;
     if (ins.commit_delay < 0)
       ins.commit_delay = vdf_stimulus::urange(commit_delay_min, commit_delay_max);
+    // loads and stores since reset and not flushed, in LSQ allocation order
+    if (!ins.on_op_lane()) ins.mem_index = mem_accepts++;
     case (ins.lane)
       LANE_OP: begin
         evaluate(ins);
@@ -774,6 +777,7 @@ class vdf_core;
       status_grace = 1'b0;
       request_flush_valid = 1'b0;
       base_tag = next_tag - 1;
+      mem_accepts = 0;
       reload_registers();
       push_front(after_reset);
       after_reset.delete();
@@ -1142,8 +1146,12 @@ class vdf_core;
     flushes++;
     trace($sformatf("flush younger than tag %0d", plan_flush_tag));
     foreach (inflight[i]) begin
-      if (tag_older(plan_flush_tag, inflight[i].tag)) again.push_back(inflight[i]);
-      else kept.push_back(inflight[i]);
+      if (tag_older(plan_flush_tag, inflight[i].tag)) begin
+        again.push_back(inflight[i]);
+        if (!inflight[i].on_op_lane()) mem_accepts--;
+      end else begin
+        kept.push_back(inflight[i]);
+      end
     end
     inflight = kept;
     if (trap_pending && plan_flush_tag == trap_tag) trap_pending = 1'b0;

@@ -24,6 +24,7 @@ class vdf_instr;
   // set at dispatch
   tag_t                 tag;
   longint               seq;
+  longint               mem_index;
 
   // expected outcome
   bit                   doomed;
