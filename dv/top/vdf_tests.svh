@@ -253,6 +253,7 @@ class vdf_tests;
       "one": test_one();
       "stress": test_stress();
       "edges": test_edges();
+      "lsq_lookup": test_lsq_lookup();
       default: begin
         bit found = 1'b0;
         run_mul_test(found);
@@ -1153,5 +1154,6 @@ class vdf_tests;
   `include "vdf_tests_worst.svh"
   `include "vdf_tests_stress.svh"
   `include "vdf_tests_edges.svh"
+  `include "vdf_tests_lsq.svh"
 
 endclass
