@@ -58,6 +58,8 @@ The reference model in `dv/model` is C code with its own arbitrary-precision dec
 
 The requirements' corner cases each have a named test: `top_fma_cancel` (an FMA whose product cancels the addend, every direction, both formats and encodings), `top_fma_noncanon` (non-canonical encodings in a, b, c and all three), `top_elem_thresholds` (exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, every direction), `top_corners` (quantize to an out-of-range exponent) and `top_div_flush_finish` (a flush on the cycle the divider finishes and the cycles around it, with the flush tag just older and just younger). `top_reset1` holds reset for exactly one cycle with every pipe busy, loads waiting for data and stores held by backpressure, checks that offers during reset are refused, and transfers on both lanes, or on either alone, in the first cycle after it. `top_edges` sends load data in the cycle of the flush that removes its load and in the load's own dispatch cycle, checks that the unit drops both and that the tag and the load complete later, and checks that an illegal operation of every format reports at the decimal64 latency of the add pipe. `top_elem_contention` issues every elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix, and `top_elem_worst` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over every alignment. Both fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem, and so do assertions in vdf_elem and vdf_top in every test that runs it. A monitor bound to vdf_top (`dv/top/vdf_elem_bound.sv`) holds every elementary operation of every top-level test to the cycles in vdf_elem that the interface manual allows under any traffic for its function and format, counted from its `i_valid` to its `o_valid`, and fails the test when one takes longer. `top_elem_forward` dispatches an add, a multiply, an FMA with the result in each operand position, a divide, a compare, exp and 10^x in the cycle after exp, ln, log10 or 10^x, in both formats and encodings, with the result stored on the memory lane. The core model issues these readers without waiting, derives their expected values again from the value written at commit, and checks the reports that came earlier at that point. Half of the producers are held from commit until their readers have reported, which must happen, and flushes remove a producer while its readers wait or remove readers whose checks wait. `top_elem_random` places such readers behind two in five of its elementary operations. `top_stress` runs one random stream of every operation class on both lanes, with random bit patterns as operands, dependent chains across classes and formats, flushes timed to land inside divides and elementary operations, trap enables, store backpressure and resets in mid-traffic, and fails unless every class commits and flushes remove operations inside both units.
 
+The source lookup among the loads of the LSQ has six directed tests. `ctrl_lsq_realloc` commits a load, which frees its entry, and gives the entry to a younger load of the same register while an older reader of that register waits in the IQ, held behind an add that waits for a load or behind a full CB. It varies the cycles from the free to the new load's dispatch (1 to 5), the reader's wait after that dispatch (1 to 25 cycles) and the new load's data (before, in and after the reader's issue cycle), and covers every entry, both commit lanes, two entries freed in one cycle and a free held back by a store that waits for the load-store unit. `ctrl_lsq_pair` dispatches a load and its reader in one cycle in both lane orders, with the load data before, in and after the cycle in which the reader can issue. `ctrl_lsq_wrap` places loads and their readers on both sides of tag 0, `ctrl_lsq_flush` removes a load together with its waiting reader, or a younger load beside a waiting older reader, and gives the freed entries to new loads and readers, and `ctrl_lsq_reset` resets the unit with the IQ full of readers waiting on loads and dispatches a load and a reader in the first cycle after it. `top_lsq_lookup` creates the same situations on the whole block in all four formats, with 64- and 128-bit loads, and checks the readers' results against the reference model. The tests find the LSQ entry of a load by counting allocations from reset, because the LSQ allocates at its tail in program order and a flush gives back the youngest entries. Each test counts the situations it creates and fails when one of them is missing. At the top level the load goes first in the pair after reset, because the register file is undefined after reset and the scoreboard cannot check a reader of it. `ctrl_lsq_reset` runs both orders and checks that a reader older than the load beside it issues in the cycle after its dispatch.
+
 `make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
 
 | Region | Share | exp and 10^x | ln and log10 |
