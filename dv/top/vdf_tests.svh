@@ -254,6 +254,7 @@ class vdf_tests;
       "stress": test_stress();
       "edges": test_edges();
       "trap_timing": test_trap_timing();
+      "lsq_lookup": test_lsq_lookup();
       default: begin
         bit found = 1'b0;
         run_mul_test(found);
@@ -1155,5 +1156,6 @@ class vdf_tests;
   `include "vdf_tests_stress.svh"
   `include "vdf_tests_edges.svh"
   `include "vdf_tests_trap.svh"
+  `include "vdf_tests_lsq.svh"
 
 endclass
