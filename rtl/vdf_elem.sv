@@ -243,7 +243,9 @@ module vdf_elem
       if (sign_r && adj_r == exp_t'(a)) column[9-a] = column[9-a] + 6'(ELEM_R_K_BIAS);
     end
     for (int i = 0; i < K_COLUMNS; i++) begin
-      column_tens[i] = 3'(column[i] / 6'd10);
+      column_tens[i] = column[i] >= 6'd60 ? 3'd6 : column[i] >= 6'd50 ? 3'd5 :
+          column[i] >= 6'd40 ? 3'd4 : column[i] >= 6'd30 ? 3'd3 :
+          column[i] >= 6'd20 ? 3'd2 : column[i] >= 6'd10 ? 3'd1 : 3'd0;
       folded[i] = 4'(column[i] - 6'(column_tens[i]) * 6'd10);
     end
     k_sum_nxt   = '0;
