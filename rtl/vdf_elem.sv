@@ -43,19 +43,6 @@ module vdf_elem
   localparam int TAIL_CYCLES = 4;
   localparam int ANNOUNCE_STEPS = ELEM_LEAD + 1 - TAIL_CYCLES;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
-    logic [LZ_W-1:0] count;
-    count = LZ_W'(DIGITS);
-    for (int i = 0; i < DIGITS; i++) begin
-      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
-    end
-    return count;
-  endfunction
-
   function automatic int unsigned bcd_value(logic [4*K_DIGITS-1:0] digits);
     int unsigned value;
     value = 0;
@@ -108,7 +95,7 @@ module vdf_elem
   logic d128;
 
   assign busy = state_r != ST_IDLE;
-  assign flush_hit = busy && flushed(ctl_r.tag);
+  assign flush_hit = busy && flushed(i_flush_valid, i_flush_tag, ctl_r.tag);
   assign d128 = ctl_r.d128;
   assign func_exp = ctl_r.op == OP_EXP;
   assign func_exp10 = ctl_r.op == OP_EXP10;
@@ -117,11 +104,11 @@ module vdf_elem
 
   // arrival normalization leaves a NaN payload in place
   logic accept;
-  logic [LZ_W-1:0] arrival_lz;
-  logic [LZ_W-1:0] arrival_shift;
+  lz_t  arrival_lz;
+  lz_t  arrival_shift;
   exp_t arrival_adj;
 
-  assign accept = i_valid && !flushed(i_upk.ctl.tag);
+  assign accept = i_valid && !flushed(i_flush_valid, i_flush_tag, i_upk.ctl.tag);
   assign arrival_lz = lead_zeros(i_upk.a.coef);
   assign arrival_shift = i_upk.a.cls == CLS_QNAN || i_upk.a.cls == CLS_SNAN ? '0 : arrival_lz;
   assign arrival_adj = i_upk.a.exp + exp_t'(DIGITS - 1) - exp_t'(arrival_lz);
@@ -140,8 +127,7 @@ module vdf_elem
       cls_r <= i_upk.a.cls;
       norm_r <= i_upk.a.coef << (4 * int'(arrival_shift));
       adj_r <= arrival_adj;
-      is_zero_r <= i_upk.a.cls == CLS_ZERO ||
-          (i_upk.a.cls == CLS_FINITE && arrival_lz == LZ_W'(DIGITS));
+      is_zero_r <= i_upk.a.cls == CLS_ZERO || (i_upk.a.cls == CLS_FINITE && arrival_lz == LZ_ZERO);
     end
   end
 

@@ -180,8 +180,8 @@ module vdf_elem_arg
   mul_b_t log_c1;
   logic log_c1_one;
   logic log_near;
-  logic [LZ_W-1:0] log_zeros;
-  logic [LZ_W-1:0] log_nines;
+  lz_t log_zeros;
+  lz_t log_nines;
   logic [INDEX_W-1:0] log_sigma;
 
   assign log_index = i_norm[4*DIGITS-1-:8];
