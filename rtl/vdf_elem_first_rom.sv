@@ -2,12 +2,12 @@
 module vdf_elem_first_rom
   import vdf_elem_pkg::*;
 (
-    input logic [7:0] i_index,
-    output logic [19:0] o_e,
+    input elem_r_lead_t i_index,
+    output elem_r_first_e_t o_e,
     output elem_r_w_t o_term
 );
 
-  function automatic logic [19:0] e(logic [7:0] index);
+  function automatic elem_r_first_e_t e(elem_r_lead_t index);
     case (index)
       8'h75:   return 20'h00863;
       8'h76:   return 20'h00954;
@@ -48,7 +48,7 @@ module vdf_elem_first_rom
     endcase
   endfunction
 
-  function automatic elem_r_w_t term(logic [7:0] index);
+  function automatic elem_r_w_t term(elem_r_lead_t index);
     case (index)
       8'h75:   return 184'h5500743191072452093616360864761161994977441380;
       8'h76:   return 184'h6503232994721037902802259155948289173260530484;

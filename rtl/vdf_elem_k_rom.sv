@@ -2,11 +2,11 @@
 module vdf_elem_k_rom
   import vdf_elem_pkg::*;
 (
-    input  logic [ 3:0] i_digit,
-    output logic [27:0] o_multiple
+    input logic [3:0] i_digit,
+    output elem_r_k_multiple_t o_multiple
 );
 
-  function automatic logic [27:0] multiple(logic [3:0] digit);
+  function automatic elem_r_k_multiple_t multiple(logic [3:0] digit);
     case (digit)
       4'd0: return 28'h0000000;
       4'd1: return 28'h0434294;

@@ -3,12 +3,12 @@ module vdf_elem_log_rom
   import vdf_elem_pkg::*;
 (
     input logic i_log10,
-    input logic [6:0] i_index,
-    input logic signed [4:0] i_digit,
+    input elem_r_index_t i_index,
+    input elem_r_digit_t i_digit,
     output elem_r_t_t o_term
 );
 
-  function automatic elem_r_t_t term(logic log10, logic [6:0] index, logic signed [4:0] digit);
+  function automatic elem_r_t_t term(logic log10, elem_r_index_t index, elem_r_digit_t digit);
     logic [12:0] key;
     key = {log10, index, digit};
     case (key)

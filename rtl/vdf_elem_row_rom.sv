@@ -2,11 +2,11 @@
 module vdf_elem_row_rom
   import vdf_elem_pkg::*;
 (
-    input logic [5:0] i_index,
+    input elem_r_row_index_t i_index,
     output elem_r_rows_t o_rows
 );
 
-  function automatic elem_r_row_t row(logic [5:0] index, logic signed [3:0] digit);
+  function automatic elem_r_row_t row(elem_r_row_index_t index, logic signed [3:0] digit);
     logic [9:0] key;
     key = {index, digit};
     case (key)

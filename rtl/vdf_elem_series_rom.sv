@@ -3,13 +3,13 @@ module vdf_elem_series_rom
   import vdf_elem_pkg::*;
 (
     input logic i_log10,
-    input logic signed [4:0] i_digit,
+    input elem_r_digit_t i_digit,
     output elem_r_t_t o_linear,
     output elem_r_t_t o_quadratic,
     output elem_r_t_t o_cubic
 );
 
-  function automatic elem_r_t_t linear(logic log10, logic signed [4:0] digit);
+  function automatic elem_r_t_t linear(logic log10, elem_r_digit_t digit);
     logic [5:0] key;
     key = {log10, digit};
     case (key)
@@ -39,7 +39,7 @@ module vdf_elem_series_rom
     endcase
   endfunction
 
-  function automatic elem_r_t_t quadratic(logic log10, logic signed [4:0] digit);
+  function automatic elem_r_t_t quadratic(logic log10, elem_r_digit_t digit);
     logic [5:0] key;
     key = {log10, digit};
     case (key)
@@ -69,7 +69,7 @@ module vdf_elem_series_rom
     endcase
   endfunction
 
-  function automatic elem_r_t_t cubic(logic log10, logic signed [4:0] digit);
+  function automatic elem_r_t_t cubic(logic log10, elem_r_digit_t digit);
     logic [5:0] key;
     key = {log10, digit};
     case (key)
