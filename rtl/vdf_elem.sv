@@ -32,29 +32,17 @@ module vdf_elem
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
-  localparam int INDEX_W = 7;
-  localparam int B_DIGITS = ELEM_R_A_FRAC + 5;
-  localparam int B_BITS = 4 * B_DIGITS;
-  localparam int SLOT_W = 2;
   localparam int IN_FLIGHT = MUL_LAT_D64 + 1;
-  localparam int K_DIGITS = 5;
-  localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
-  localparam int HUGE_ADJ = 4;
+  localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + ELEM_R_K_MULTIPLE_DIGITS - 1;
+  localparam int K_UNITS = K_COLUMNS - 1;
   localparam int TAIL_CYCLES = 4;
   localparam int ANNOUNCE_STEPS = ELEM_LEAD + 1 - TAIL_CYCLES;
 
-  function automatic int unsigned bcd_value(logic [4*K_DIGITS-1:0] digits);
-    int unsigned value;
-    value = 0;
-    for (int i = K_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(digits[4*i+:4]);
-    return value;
-  endfunction
-
-  function automatic logic [4*K_DIGITS-1:0] bcd_increment(logic [4*K_DIGITS-1:0] digits);
-    logic [4*K_DIGITS-1:0] result;
+  function automatic elem_k_digits_t bcd_increment(elem_k_digits_t digits);
+    elem_k_digits_t result;
     logic ripple;
     ripple = 1'b1;
-    for (int i = 0; i < K_DIGITS; i++) begin
+    for (int i = 0; i < ELEM_K_DIGITS; i++) begin
       if (ripple && digits[4*i+:4] == 4'd9) begin
         result[4*i+:4] = 4'd0;
       end else begin
@@ -137,18 +125,16 @@ module vdf_elem
   logic exp_near;
   exp_t int_value;
   coef_t frac_digits;
-  logic [7:0] log_index;
+  elem_r_lead_t log_index;
   logic log_m_above_one;
   exp_t log_k;
-  logic [4*K_DIGITS-1:0] log_k_digits;
+  elem_k_digits_t log_k_digits;
   mul_b_t log_c1;
   logic log_c1_one;
-  logic [INDEX_W-1:0] log_sigma;
+  elem_r_index_t log_sigma;
   int log_start;
 
-  vdf_elem_arg #(
-      .INDEX_W(INDEX_W)
-  ) u_arg (
+  vdf_elem_arg u_arg (
       .i_func_exp       (func_exp),
       .i_func_exp10     (func_exp10),
       .i_func_log10     (func_log10),
@@ -175,9 +161,9 @@ module vdf_elem
   assign log_start = int'(log_sigma) + 2;
 
   // borrowed passes
-  logic [SLOT_W-1:0] pass_count_r;
-  logic [SLOT_W-1:0] issue_ptr_r;
-  logic [SLOT_W-1:0] return_ptr_r;
+  elem_slot_t pass_count_r;
+  elem_slot_t issue_ptr_r;
+  elem_slot_t return_ptr_r;
   logic [IN_FLIGHT-1:0] in_flight_r;
   logic borrow_req_r;
   logic pass_valid_r;
@@ -185,7 +171,7 @@ module vdf_elem
   logic grant_taken;
   logic product_due;
   logic product_taken;
-  logic [SLOT_W-1:0] pass_count_nxt;
+  elem_slot_t pass_count_nxt;
   logic pass_load;
 
   assign grant_taken   = borrow_req_r && i_borrow_grant && !flush_hit;
@@ -198,8 +184,8 @@ module vdf_elem
   logic [4*K_COLUMNS-1:0] k_sum_r;
   logic [4*K_COLUMNS-1:0] k_carry_r;
   logic [4*K_COLUMNS-1:0] k_product;
-  logic [4*K_DIGITS-1:0] k_floor;
-  logic [4*K_DIGITS-1:0] k_digits;
+  elem_k_digits_t k_floor;
+  elem_k_digits_t k_digits;
   logic [EXP_W-1:0] k_value;
   // the product never carries out of its columns
   /* verilator lint_off UNUSEDSIGNAL */
@@ -207,7 +193,7 @@ module vdf_elem
   logic k_all_nine;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [27:0] k_multiple[ELEM_R_K_X_DIGITS];
+  elem_r_k_multiple_t k_multiple[ELEM_R_K_X_DIGITS];
 
   for (genvar m = 0; m < ELEM_R_K_X_DIGITS; m++) begin : g_k_rom
     vdf_elem_k_rom u_k_rom (
@@ -216,6 +202,7 @@ module vdf_elem
     );
   end
 
+  // the bias of a negative x goes into the hundredths of k
   always_comb begin
     logic [5:0] column[K_COLUMNS];
     logic [3:0] folded[K_COLUMNS];
@@ -223,10 +210,14 @@ module vdf_elem
     logic [3:0] fold_sum;
     for (int i = 0; i < K_COLUMNS; i++) column[i] = '0;
     for (int m = 0; m < ELEM_R_K_X_DIGITS; m++) begin
-      for (int d = 0; d < 7; d++) column[m+d] = column[m+d] + 6'(k_multiple[m][4*d+:4]);
+      for (int d = 0; d < ELEM_R_K_MULTIPLE_DIGITS; d++) begin
+        column[m+d] = column[m+d] + 6'(k_multiple[m][4*d+:4]);
+      end
     end
-    for (int a = 0; a <= HUGE_ADJ; a++) begin
-      if (sign_r && adj_r == exp_t'(a)) column[9-a] = column[9-a] + 6'(ELEM_R_K_BIAS);
+    for (int a = 0; a <= ELEM_HUGE_ADJ; a++) begin
+      if (sign_r && adj_r == exp_t'(a)) begin
+        column[K_UNITS-2-a] = column[K_UNITS-2-a] + 6'(ELEM_R_K_BIAS);
+      end
     end
     for (int i = 0; i < K_COLUMNS; i++) begin
       column_tens[i] = column[i] >= 6'd60 ? 3'd6 : column[i] >= 6'd50 ? 3'd5 :
@@ -267,29 +258,29 @@ module vdf_elem
 
   always_comb begin
     k_floor = '0;
-    for (int a = 0; a <= HUGE_ADJ; a++) begin
-      if (adj_r == exp_t'(a)) k_floor = (4 * K_DIGITS)'(k_product >> (4 * (K_COLUMNS - 1 - a)));
+    for (int a = 0; a <= ELEM_HUGE_ADJ; a++) begin
+      if (adj_r == exp_t'(a)) k_floor = elem_k_digits_t'(k_product >> (4 * (K_UNITS - a)));
     end
     k_digits = sign_r ? k_floor : bcd_increment(k_floor);
-    k_value  = EXP_W'(bcd_value(k_digits));
+    k_value  = EXP_W'(elem_k_value(k_digits));
   end
 
   // remainder loads and pass lists
   exp_t scale_r;
   exp_t scale_nxt;
-  logic [INDEX_W-1:0] index_r;
+  elem_r_index_t index_r;
   logic iter_place;
   logic iter_ten_ln10;
   logic iter_first;
   logic iter_step;
   logic iter_clear;
   int last_index;
-  logic [INDEX_W-1:0] index_nxt;
-  logic [INDEX_W-1:0] sigma_r;
-  logic [INDEX_W-1:0] log_last_r;
+  elem_r_index_t index_nxt;
+  elem_r_index_t sigma_r;
+  elem_r_index_t log_last_r;
   logic log_start_r;
   logic c1_one_r;
-  logic [4*K_DIGITS-1:0] log_k_digits_r;
+  elem_k_digits_t log_k_digits_r;
   logic log_k_negative_r;
   logic log_init;
   logic log_unit;
@@ -302,8 +293,8 @@ module vdf_elem
   logic acc_capture;
   logic acc_product_valid_r;
   logic products_due;
-  logic signed [4:0] log_digit;
-  logic [B_BITS-1:0] log_magnitude;
+  elem_r_digit_t log_digit;
+  elem_acc_t log_magnitude;
   logic log_negative;
 
   // next W placement
@@ -316,7 +307,7 @@ module vdf_elem
   logic w_place_load;
 
   // x near one is placed into B at the accept, and k ln10 by its high or low pass
-  logic [4:0] x_shift_r;
+  elem_x_shift_t x_shift_r;
   logic product_low_r;
   logic b_negate_r;
 
@@ -359,10 +350,11 @@ module vdf_elem
           acc_x = 1'b1;
           state_nxt = ST_LRESOLVE;
         end else if (func_log || func_log10) begin
-          index_nxt = INDEX_W'(log_start);
+          index_nxt = ELEM_R_INDEX_W'(log_start);
           pass_load = 1'b1;
-          pass_count_nxt = SLOT_W'(!log_c1_one) +
-              (func_log && log_k != '0 ? (d128 ? SLOT_W'(2) : SLOT_W'(1)) : SLOT_W'(0));
+          pass_count_nxt = ELEM_SLOT_W'(!log_c1_one) +
+              (func_log && log_k != '0 ? (d128 ? ELEM_SLOT_W'(2) : ELEM_SLOT_W'(1)) :
+               ELEM_SLOT_W'(0));
           w_place_load = 1'b1;
           w_negate_nxt = 1'b0;
           w_norm_nxt = log_c1_one;
@@ -384,7 +376,7 @@ module vdf_elem
           iter_ten_ln10 = !sign_r;
           scale_nxt = sign_r ? -int_value : int_value + 1'b1;
           pass_load = 1'b1;
-          pass_count_nxt = d128 ? SLOT_W'(3) : SLOT_W'(2);
+          pass_count_nxt = d128 ? ELEM_SLOT_W'(3) : ELEM_SLOT_W'(2);
           w_place_load = 1'b1;
           w_shift_nxt = elem_shift_t'(ELEM_R_FRAC - 40) - elem_shift_t'(adj_r);
           w_negate_nxt = sign_r;
@@ -395,7 +387,7 @@ module vdf_elem
       ST_ESTIMATE_K: begin
         scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
         pass_load = 1'b1;
-        pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
+        pass_count_nxt = d128 ? ELEM_SLOT_W'(2) : ELEM_SLOT_W'(1);
         w_place_load = 1'b1;
         w_shift_nxt = elem_shift_t'(32 - ELEM_R_FRAC);
         w_negate_nxt = !sign_r;
@@ -486,7 +478,7 @@ module vdf_elem
       w_shift_r  <= -elem_shift_t'(arrival_adj + exp_t'(ELEM_R_FRAC - DIGITS + 2));
       w_negate_r <= i_upk.a.sign;
       w_norm_r   <= 1'b1;
-      x_shift_r  <= 5'(-(arrival_adj + exp_t'(ELEM_R_A_FRAC - DIGITS + 1)));
+      x_shift_r  <= ELEM_X_SHIFT_W'(-(arrival_adj + exp_t'(ELEM_R_A_FRAC - DIGITS + 1)));
       b_negate_r <= i_upk.a.sign;
     end else begin
       if (w_place_load) begin
@@ -506,12 +498,10 @@ module vdf_elem
   // remainder, digits and rows
   elem_r_w_t w_sum;
   logic [WD-1:0] w_carry;
-  logic signed [4:0] iter_digit;
-  logic [19:0] first_e;
+  elem_r_digit_t iter_digit;
+  elem_r_first_e_t first_e;
 
-  vdf_elem_iter #(
-      .ITER_INDEX_W(INDEX_W)
-  ) u_iter (
+  vdf_elem_iter u_iter (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (iter_clear),
@@ -536,9 +526,7 @@ module vdf_elem
   // product E and correction
   elem_r_e_t e_value;
 
-  vdf_elem_prod #(
-      .INDEX_W(INDEX_W)
-  ) u_prod (
+  vdf_elem_prod u_prod (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_d128   (d128),
@@ -563,16 +551,14 @@ module vdf_elem
     else acc_product_valid_r <= acc_capture;
   end
 
-  vdf_elem_log #(
-      .INDEX_W(INDEX_W)
-  ) u_log (
+  vdf_elem_log u_log (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (iter_clear),
       .i_d128        (d128),
       .i_log10       (func_log10),
       .i_start       (state_r == ST_DECODE),
-      .i_start_index (INDEX_W'(log_start)),
+      .i_start_index (ELEM_R_INDEX_W'(log_start)),
       .i_w_lead      (w_sum[4*WD-1-:4*ELEM_EST_DIGITS]),
       .i_w_lead_carry(w_carry[WD-1-:ELEM_EST_DIGITS]),
       .i_select      (log_select),
@@ -598,20 +584,20 @@ module vdf_elem
   );
 
   // pass operands
-  logic [SLOT_W-1:0] pass_slot;
+  elem_slot_t pass_slot;
   elem_pass_const_e pass_a;
   mul_b_t pass_b;
 
-  assign pass_slot = issue_ptr_r + SLOT_W'(!func_exp && !func_exp10 && c1_one_r);
+  assign pass_slot = issue_ptr_r + ELEM_SLOT_W'(!func_exp && !func_exp10 && c1_one_r);
 
   always_comb begin
-    pass_a = pass_slot == SLOT_W'(2) ? CONST_LN10_LO : CONST_LN10_HI;
+    pass_a = pass_slot == ELEM_SLOT_W'(2) ? CONST_LN10_LO : CONST_LN10_HI;
     pass_b = mul_b_t'(log_k_digits_r);
     if (func_exp) begin
       pass_a = pass_slot == '0 ? CONST_LN10_HI : CONST_LN10_LO;
       pass_b = mul_b_t'(k_digits);
     end else if (func_exp10) begin
-      pass_b = pass_slot == SLOT_W'(1) ? mul_b_t'(frac_digits) :
+      pass_b = pass_slot == ELEM_SLOT_W'(1) ? mul_b_t'(frac_digits) :
           mul_b_t'(frac_digits >> (4 * (DIGITS - MUL_B_DIGITS)));
     end else if (pass_slot == '0) begin
       pass_a = OPERAND_NORM;
@@ -649,9 +635,9 @@ module vdf_elem
       end else begin
         if (grant_taken) issue_ptr_r <= issue_ptr_r + 1'b1;
         if (product_taken) return_ptr_r <= return_ptr_r + 1'b1;
-        borrow_req_r <= (issue_ptr_r + SLOT_W'(grant_taken)) != pass_count_r;
+        borrow_req_r <= (issue_ptr_r + ELEM_SLOT_W'(grant_taken)) != pass_count_r;
       end
-      if (state_r == ST_FIRST) index_r <= INDEX_W'(1);
+      if (state_r == ST_FIRST) index_r <= ELEM_R_INDEX_W'(1);
       else if (state_r == ST_ITER) index_r <= index_r + 1'b1;
       else index_r <= index_nxt;
     end
@@ -665,11 +651,12 @@ module vdf_elem
       pass_r.b   <= pass_b;
     end
     if (state_r == ST_DECODE) begin
-      sigma_r <= INDEX_W'(log_sigma);
+      sigma_r <= ELEM_R_INDEX_W'(log_sigma);
       c1_one_r <= log_c1_one;
       log_k_digits_r <= log_k_digits;
       log_k_negative_r <= log_k[EXP_W-1];
-      log_last_r <= INDEX_W'(log_start + (d128 ? ELEM_R_ITER_LOG_D128 : ELEM_R_ITER_LOG_D64) - 1);
+      log_last_r <= ELEM_R_INDEX_W'(log_start +
+          (d128 ? ELEM_R_ITER_LOG_D128 : ELEM_R_ITER_LOG_D64) - 1);
     end
   end
 
@@ -677,10 +664,7 @@ module vdf_elem
   rnd_t computed;
   rnd_t record;
 
-  vdf_elem_final #(
-      .INDEX_W (INDEX_W),
-      .B_DIGITS(B_DIGITS)
-  ) u_final (
+  vdf_elem_final u_final (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_decode   (state_r == ST_DECODE),

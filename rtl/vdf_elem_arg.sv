@@ -1,9 +1,8 @@
 module vdf_elem_arg
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
-#(
-    parameter int INDEX_W = 7
-) (
+  import vdf_elem_types_pkg::*;
+(
     input logic  i_func_exp,
     input logic  i_func_exp10,
     input logic  i_func_log10,
@@ -14,40 +13,31 @@ module vdf_elem_arg
     input coef_t i_norm,
     input exp_t  i_adj,
 
-    output logic                 o_special_hit,
-    output logic                 o_near_one,
-    output rnd_t                 o_special,
-    output exp_t                 o_int_value,
-    output coef_t                o_frac_digits,
-    output logic   [        7:0] o_log_index,
-    output logic                 o_log_m_above_one,
-    output exp_t                 o_log_k,
-    output logic   [       19:0] o_log_k_digits,
-    output mul_b_t               o_log_c1,
-    output logic                 o_log_c1_one,
-    output logic   [INDEX_W-1:0] o_log_sigma
+    output logic           o_special_hit,
+    output logic           o_near_one,
+    output rnd_t           o_special,
+    output exp_t           o_int_value,
+    output coef_t          o_frac_digits,
+    output elem_r_lead_t   o_log_index,
+    output logic           o_log_m_above_one,
+    output exp_t           o_log_k,
+    output elem_k_digits_t o_log_k_digits,
+    output mul_b_t         o_log_c1,
+    output logic           o_log_c1_one,
+    output elem_r_index_t  o_log_sigma
 );
 
-  localparam int K_DIGITS = 5;
-  localparam int HUGE_ADJ = 4;
   localparam int BIG_EXP = 20000;
 
-  function automatic int unsigned bcd_value(logic [4*K_DIGITS-1:0] digits);
-    int unsigned value;
-    value = 0;
-    for (int i = K_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(digits[4*i+:4]);
-    return value;
-  endfunction
-
   // small exponent to BCD
-  function automatic logic [4*K_DIGITS-1:0] to_bcd(logic [EXP_W-2:0] value);
-    logic [4*K_DIGITS-1:0] digits;
+  function automatic elem_k_digits_t to_bcd(logic [EXP_W-2:0] value);
+    elem_k_digits_t digits;
     digits = '0;
     for (int i = EXP_W - 2; i >= 0; i--) begin
-      for (int d = 0; d < K_DIGITS; d++) begin
+      for (int d = 0; d < ELEM_K_DIGITS; d++) begin
         if (digits[4*d+:4] >= 4'd5) digits[4*d+:4] = digits[4*d+:4] + 4'd3;
       end
-      digits = {digits[4*K_DIGITS-2:0], value[i]};
+      digits = {digits[4*ELEM_K_DIGITS-2:0], value[i]};
     end
     return digits;
   endfunction
@@ -69,8 +59,8 @@ module vdf_elem_arg
   assign is_nan = is_snan || i_cls == CLS_QNAN;
   assign is_inf = i_cls == CLS_INF;
   assign tiny_adj = i_func_exp ? -exp_t'(precision + 3) : -exp_t'(precision + 4);
-  assign is_huge = i_adj > exp_t'(HUGE_ADJ) ||
-      (i_adj == exp_t'(HUGE_ADJ) && i_norm[4*DIGITS-1-:4] >= 4'd2);
+  assign is_huge = i_adj > exp_t'(ELEM_HUGE_ADJ) ||
+      (i_adj == exp_t'(ELEM_HUGE_ADJ) && i_norm[4*DIGITS-1-:4] >= 4'd2);
   assign is_tiny = i_adj <= tiny_adj;
   assign is_power_ten = i_norm == coef_t'(1) << (4 * (DIGITS - 1));
 
@@ -80,7 +70,7 @@ module vdf_elem_arg
   assign is_near_one = i_func_exp && i_d128 && i_adj <= exp_t'(ELEM_R_NEAR_ADJ);
 
   // argument integer and fraction
-  logic [4*K_DIGITS-1:0] int_digits;
+  elem_k_digits_t int_digits;
   coef_t frac_digits;
   logic is_integer;
   logic [EXP_W-1:0] int_value;
@@ -89,9 +79,9 @@ module vdf_elem_arg
     int_digits  = '0;
     frac_digits = i_norm;
     if (!i_adj[EXP_W-1]) begin
-      for (int d = 0; d <= HUGE_ADJ; d++) begin
+      for (int d = 0; d <= ELEM_HUGE_ADJ; d++) begin
         if (i_adj == exp_t'(d)) begin
-          int_digits  = (4 * K_DIGITS)'(i_norm >> (4 * (DIGITS - 1 - d)));
+          int_digits  = elem_k_digits_t'(i_norm >> (4 * (DIGITS - 1 - d)));
           frac_digits = (i_norm << (4 * (d + 1))) >> (4 * (d + 1));
         end
       end
@@ -99,12 +89,12 @@ module vdf_elem_arg
   end
 
   assign is_integer = frac_digits == '0;
-  assign int_value  = EXP_W'(bcd_value(int_digits));
+  assign int_value  = EXP_W'(elem_k_value(int_digits));
 
   // special results
   rnd_t special;
   logic special_hit;
-  logic [4*K_DIGITS-1:0] log_digits;
+  elem_k_digits_t log_digits;
   logic [EXP_W-2:0] adj_magnitude;
 
   assign adj_magnitude = i_adj[EXP_W-1] ? (EXP_W - 1)'(-i_adj) : i_adj[EXP_W-2:0];
@@ -172,19 +162,19 @@ module vdf_elem_arg
 
   // the logarithm argument is split as x = m 10^k with m in [0.5, 5), and c1 is read from the
   // two leading digits of m
-  logic [7:0] log_index;
+  elem_r_lead_t log_index;
   logic log_m_above_one;
   exp_t log_k;
   logic [EXP_W-2:0] log_k_magnitude;
-  logic [4*K_DIGITS-1:0] log_k_digits;
+  elem_k_digits_t log_k_digits;
   mul_b_t log_c1;
   logic log_c1_one;
   logic log_near;
   lz_t log_zeros;
   lz_t log_nines;
-  logic [INDEX_W-1:0] log_sigma;
+  elem_r_index_t log_sigma;
 
-  assign log_index = i_norm[4*DIGITS-1-:8];
+  assign log_index = i_norm[4*DIGITS-1-:4*ELEM_R_LEAD_DIGITS];
   assign log_m_above_one = i_norm[4*DIGITS-1-:4] < 4'd5;
   assign log_k = log_m_above_one ? i_adj : i_adj + 1'b1;
   assign log_k_magnitude = log_k[EXP_W-1] ? (EXP_W - 1)'(-log_k) : log_k[EXP_W-2:0];
@@ -214,7 +204,7 @@ module vdf_elem_arg
   always_comb begin
     int near_zeros;
     near_zeros = log_m_above_one ? int'(log_zeros) : int'(log_nines);
-    log_sigma  = (log_near && near_zeros > 2) ? INDEX_W'(near_zeros - 2) : '0;
+    log_sigma  = (log_near && near_zeros > 2) ? ELEM_R_INDEX_W'(near_zeros - 2) : '0;
   end
 
   assign o_special_hit = special_hit;

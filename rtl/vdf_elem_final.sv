@@ -1,30 +1,27 @@
 module vdf_elem_final
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
-#(
-    parameter int INDEX_W  = 7,
-    parameter int B_DIGITS = ELEM_R_A_FRAC + 5
-) (
+  import vdf_elem_types_pkg::*;
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_decode,
-    input logic                       i_from_acc,
-    input logic                       i_snap,
+    input logic          i_decode,
+    input logic          i_from_acc,
+    input logic          i_snap,
     // only the format and rounding direction are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctl_t                       i_ctl,
+    input ctl_t          i_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input elem_r_e_t                  i_e,
-    input exp_t                       i_scale,
-    input logic      [4*B_DIGITS-1:0] i_magnitude,
-    input logic                       i_negative,
-    input logic      [   INDEX_W-1:0] i_sigma,
+    input elem_r_e_t     i_e,
+    input exp_t          i_scale,
+    input elem_acc_t     i_magnitude,
+    input logic          i_negative,
+    input elem_r_index_t i_sigma,
 
     output rnd_t o_record
 );
 
-  localparam int B_BITS = 4 * B_DIGITS;
   localparam int LEAD_W = 6;
   localparam int EMIN_D64 = QMIN_D64 + DIGITS_D64 - 1;
   localparam int EMIN_D128 = QMIN_D128 + DIGITS - 1;
@@ -37,7 +34,7 @@ module vdf_elem_final
 
   // only the directed modes snap, because the bias would move near-midpoint values across when
   // rounding to nearest
-  logic [B_BITS-1:0] final_value;
+  elem_acc_t final_value;
   int final_lead;
   logic [4*HELD_DIGITS-1:0] held_r;
   logic [LEAD_W-1:0] lead_r;
@@ -45,12 +42,12 @@ module vdf_elem_final
   logic from_acc_r;
   logic directed;
 
-  assign final_value = from_acc_r ? i_magnitude : B_BITS'(i_e);
+  assign final_value = from_acc_r ? i_magnitude : elem_acc_t'(i_e);
   assign directed = i_ctl.rmode == RM_UP || i_ctl.rmode == RM_DOWN || i_ctl.rmode == RM_ZERO;
 
   always_comb begin
     final_lead = 0;
-    for (int i = 0; i < B_DIGITS; i++) if (final_value[4*i+:4] != 4'd0) final_lead = i;
+    for (int i = 0; i < ELEM_B_DIGITS; i++) if (final_value[4*i+:4] != 4'd0) final_lead = i;
   end
 
   // cut at the bias digit

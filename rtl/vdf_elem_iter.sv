@@ -2,30 +2,28 @@ module vdf_elem_iter
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
   import vdf_elem_types_pkg::*;
-#(
-    parameter int ITER_INDEX_W = 7
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                           i_clear,
-    input prod_t                          i_pass_prod,
-    input coef_t                          i_norm,
-    input logic                           i_place,
-    input logic                           i_place_norm,
-    input elem_shift_t                    i_place_shift,
-    input logic                           i_place_negate,
-    input logic                           i_add_ten_ln10,
-    input logic                           i_first,
-    input logic                           i_step,
-    input logic        [ITER_INDEX_W-1:0] i_index,
-    input logic                           i_log_step,
-    input logic signed [             4:0] i_log_digit,
+    input logic          i_clear,
+    input prod_t         i_pass_prod,
+    input coef_t         i_norm,
+    input logic          i_place,
+    input logic          i_place_norm,
+    input elem_shift_t   i_place_shift,
+    input logic          i_place_negate,
+    input logic          i_add_ten_ln10,
+    input logic          i_first,
+    input logic          i_step,
+    input elem_r_index_t i_index,
+    input logic          i_log_step,
+    input elem_r_digit_t i_log_digit,
 
-    output elem_r_w_t                         o_w_sum,
-    output logic        [ELEM_R_W_DIGITS-1:0] o_w_carry,
-    output logic signed [                4:0] o_digit,
-    output logic        [               19:0] o_first_e
+    output elem_r_w_t                             o_w_sum,
+    output logic            [ELEM_R_W_DIGITS-1:0] o_w_carry,
+    output elem_r_digit_t                         o_digit,
+    output elem_r_first_e_t                       o_first_e
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
@@ -33,44 +31,30 @@ module vdf_elem_iter
   localparam int FIRST_DIGITS = 4;
   localparam int ROWS = 2 * ELEM_R_DIGIT_MAX;
 
-  // digit-serial helpers on short fields
-  function automatic logic [4*FIRST_DIGITS-1:0] leading_sum(elem_r_w_t sum, logic [WD-1:0] carry,
-                                                            int count);
-    logic [4*FIRST_DIGITS-1:0] result;
-    logic [4:0] digit;
-    logic ripple;
-    result = '0;
-    ripple = 1'b0;
-    for (int i = 0; i < count; i++) begin
-      digit = {1'b0, sum[4*(WD-count+i)+:4]} + 5'(carry[WD-count+i]) + 5'(ripple);
-      ripple = digit >= 5'd10;
-      result[4*i+:4] = ripple ? 4'(digit - 5'd10) : digit[3:0];
-    end
-    return result;
-  endfunction
-
   // carry-save remainder W
-  elem_r_w_t            w_sum_r;
-  logic        [WD-1:0] w_carry_r;
-  logic                 w_update;
-  elem_r_w_t            w_sum_nxt;
-  logic        [WD-1:0] w_carry_nxt;
+  elem_r_w_t              w_sum_r;
+  logic          [WD-1:0] w_carry_r;
+  logic                   w_update;
+  elem_r_w_t              w_sum_nxt;
+  logic          [WD-1:0] w_carry_nxt;
 
   // digit selection
-  logic        [   7:0] first_index;
-  logic        [   4:0] lead_tens;
-  logic        [   4:0] lead_units;
-  logic        [   4:0] lead_tenths;
-  logic                 round_up;
-  logic        [   6:0] lead_value;
-  logic signed [   4:0] digit;
+  elem_r_lead_t           first_index;
+  logic          [   4:0] lead_tens;
+  logic          [   4:0] lead_units;
+  logic          [   4:0] lead_tenths;
+  logic                   round_up;
+  logic          [   6:0] lead_value;
+  elem_r_digit_t          digit;
 
   // first factor index
-  assign first_index = 8'(leading_sum(w_sum_r, w_carry_r, FIRST_DIGITS) >> 8);
+  assign first_index = elem_r_lead_t'(elem_lead_sum(
+      w_sum_r[W_BITS-1-:4*ELEM_EST_DIGITS], w_carry_r[WD-1-:ELEM_EST_DIGITS], FIRST_DIGITS
+  ) >> (4 * (FIRST_DIGITS - ELEM_R_LEAD_DIGITS)));
 
   // first factor table
-  logic      [19:0] first_e;
-  elem_r_w_t        first_term;
+  elem_r_first_e_t first_e;
+  elem_r_w_t       first_term;
 
   vdf_elem_first_rom u_first_rom (
       .i_index(first_index),
@@ -89,7 +73,8 @@ module vdf_elem_iter
   always_comb begin
     lead_value = 7'(lead_tens == 5'd10 ? 5'd0 : lead_tens) * 7'd10 + 7'(lead_units) + 7'(round_up);
     if (lead_value >= 7'd100) lead_value = lead_value - 7'd100;
-    digit = lead_value >= 7'd50 ? 5'(lead_value - 7'd100) : 5'(lead_value);
+    digit = lead_value >= 7'd50 ? elem_r_digit_t'(lead_value - 7'd100) :
+        elem_r_digit_t'(lead_value);
   end
 
   // log step product table
@@ -100,8 +85,11 @@ module vdf_elem_iter
       for (int v = 0; v <= 10; v++) begin
         int product;
         product = (e < 0 ? -e : e) * v;
-        if (e < 0) table_out[e+32][v] = {4'(9 - product / 10), 4'(9 - product % 10)};
-        else table_out[e][v] = {4'(product / 10), 4'(product % 10)};
+        if (e < 0) begin
+          table_out[e+2**ELEM_R_DIGIT_W][v] = {4'(9 - product / 10), 4'(9 - product % 10)};
+        end else begin
+          table_out[e][v] = {4'(product / 10), 4'(product % 10)};
+        end
       end
     end
     return table_out;
@@ -120,7 +108,7 @@ module vdf_elem_iter
 
   // the wrap is read from the tens position alone, without the ripple of the estimate
   assign log_wrap = lead_tens >= 5'd5;
-  assign log_negative = i_log_digit[4];
+  assign log_negative = i_log_digit[ELEM_R_DIGIT_W-1];
   assign log_magnitude = log_negative ? 4'(-i_log_digit) : 4'(i_log_digit);
 
   // W shifted before the digit
@@ -154,26 +142,27 @@ module vdf_elem_iter
   logic repeat_step;
 
   // index 1 repeats step 2
-  assign repeat_step = i_step && i_index == ITER_INDEX_W'(1);
+  assign repeat_step = i_step && i_index == ELEM_R_INDEX_W'(1);
 
   function automatic logic signed [3:0] row_digit(int row);
     return row < ELEM_R_DIGIT_MAX ? 4'(row - ELEM_R_DIGIT_MAX) : 4'(row - ELEM_R_DIGIT_MAX + 1);
   endfunction
 
   vdf_elem_row_rom u_row_rom (
-      .i_index(6'(i_index)),
+      .i_index(elem_r_row_index_t'(i_index)),
       .o_rows (row_table)
   );
 
   always_comb begin
-    for (int r = 0; r < ROWS; r++) row_select[r] = digit == 5'(row_digit(r));
+    for (int r = 0; r < ROWS; r++) row_select[r] = digit == elem_r_digit_t'(row_digit(r));
     step_row = '0;
     for (int r = 0; r < ROWS; r++) if (row_select[r]) step_row = step_row | row_table[r];
     step_term = elem_r_w_t'(step_row);
-    step_term[4*(WD-1)+:4] = digit[4] ? 4'(-digit) : (digit == '0 ? 4'd0 : 4'(5'd10 - digit));
+    step_term[4*(WD-1)+:4] = digit[ELEM_R_DIGIT_W-1] ? 4'(-digit) :
+        (digit == '0 ? 4'd0 : 4'(5'd10 - digit));
     repeat_term = elem_r_w_t'(step_row);
     repeat_term[4*(WD-2)+:4] = step_term[4*(WD-1)+:4];
-    repeat_term[4*(WD-1)+:4] = !digit[4] && digit != '0 ? 4'd9 : 4'd0;
+    repeat_term[4*(WD-1)+:4] = !digit[ELEM_R_DIGIT_W-1] && digit != '0 ? 4'd9 : 4'd0;
   end
 
   // a negated operand takes the nine's complement without the unit, so it lands one unit of the
@@ -243,17 +232,17 @@ module vdf_elem_iter
   // each digit has a row
   logic [3:0] digit_magnitude;
 
-  assign digit_magnitude = digit[4] ? 4'(-digit) : 4'(digit);
+  assign digit_magnitude = digit[ELEM_R_DIGIT_W-1] ? 4'(-digit) : 4'(digit);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_step |-> digit_magnitude <= 4'(ELEM_R_DIGIT_MAX) &&
-      (i_index != ITER_INDEX_W'(2) || digit_magnitude <= 4'd1));
+      (i_index != ELEM_R_INDEX_W'(2) || digit_magnitude <= 4'd1));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> i_index >= ITER_INDEX_W'(1) && i_index <= ITER_INDEX_W'(ELEM_R_ITER_D128));
+      i_step |-> i_index >= ELEM_R_INDEX_W'(1) && i_index <= ELEM_R_INDEX_W'(ELEM_R_ITER_D128));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_log_step |-> i_index >= ITER_INDEX_W'(2));
+      i_log_step |-> i_index >= ELEM_R_INDEX_W'(2));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_place, i_add_ten_ln10, i_first, i_step, i_log_step}

@@ -2,37 +2,35 @@ module vdf_elem_log
   import vdf_pkg::*;
   import vdf_elem_pkg::*;
   import vdf_elem_types_pkg::*;
-#(
-    parameter int INDEX_W = 7
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                    i_clear,
-    input logic                    i_d128,
-    input logic                    i_log10,
-    input logic                    i_start,
-    input logic      [INDEX_W-1:0] i_start_index,
-    input elem_est_t               i_w_lead,
-    input logic      [        4:0] i_w_lead_carry,
+    input logic                                i_clear,
+    input logic                                i_d128,
+    input logic                                i_log10,
+    input logic                                i_start,
+    input elem_r_index_t                       i_start_index,
+    input elem_est_t                           i_w_lead,
+    input logic          [ELEM_EST_DIGITS-1:0] i_w_lead_carry,
 
     // digit selection and accumulation
-    input  logic               i_select,
-    input  logic               i_apply,
-    output logic signed [ 4:0] o_digit,
-    input  prod_t              i_pass_prod,
-    input  coef_t              i_norm,
-    input  logic        [ 4:0] i_x_shift,
-    input  logic               i_product_low,
-    input  logic               i_place_negate,
-    input  logic               i_capture,
-    input  logic               i_add_valid,
-    input  logic               i_add_x,
-    input  logic               i_init,
-    input  logic               i_unit,
-    input  logic        [ 7:0] i_first_index,
-    input  logic        [19:0] i_k_digits,
-    input  logic               i_k_negative,
+    input  logic           i_select,
+    input  logic           i_apply,
+    output elem_r_digit_t  o_digit,
+    input  prod_t          i_pass_prod,
+    input  coef_t          i_norm,
+    input  elem_x_shift_t  i_x_shift,
+    input  logic           i_product_low,
+    input  logic           i_place_negate,
+    input  logic           i_capture,
+    input  logic           i_add_valid,
+    input  logic           i_add_x,
+    input  logic           i_init,
+    input  logic           i_unit,
+    input  elem_r_lead_t   i_first_index,
+    input  elem_k_digits_t i_k_digits,
+    input  logic           i_k_negative,
 
     // resolve and result
     input  logic      i_resolve,
@@ -41,12 +39,11 @@ module vdf_elem_log
     output logic      o_negative
 );
 
-  localparam int B_DIGITS = ELEM_B_DIGITS;
-  localparam int B_BITS = 4 * B_DIGITS;
+  localparam int B_BITS = 4 * ELEM_B_DIGITS;
   localparam int EST_DIGITS = ELEM_EST_DIGITS;
   localparam int T_DIGITS = ELEM_R_T_FRAC + 2;
   localparam int PAD_DIGITS = ELEM_R_A_FRAC - ELEM_R_T_FRAC;
-  localparam int FILL_DIGITS = B_DIGITS;
+  localparam int FILL_DIGITS = ELEM_B_DIGITS;
   localparam int SHIFT_LIMIT = T_DIGITS + PAD_DIGITS;
   localparam int HALF_UNIT = 500;
   localparam int HALF_STEPS = ELEM_HALF_STEPS;
@@ -89,15 +86,15 @@ module vdf_elem_log
   // local copies, so that the table terms and their shifts start from registers of this module
   logic log10_r;
   logic d128_r;
-  logic [INDEX_W-1:0] index_r;
-  logic [INDEX_W-1:0] shift_r;
+  elem_r_index_t index_r;
+  elem_r_index_t shift_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       log10_r <= i_log10;
       d128_r  <= i_d128;
       index_r <= i_start_index;
-      shift_r <= INDEX_W'(2);
+      shift_r <= ELEM_R_INDEX_W'(2);
     end else if (i_apply) begin
       index_r <= index_r + 1'b1;
       shift_r <= shift_r + 1'b1;
@@ -108,20 +105,12 @@ module vdf_elem_log
   elem_est_t west;
   logic west_carry;
 
-  always_comb begin
-    logic [4:0] digit_sum;
-    west_carry = 1'b0;
-    for (int i = 0; i < EST_DIGITS; i++) begin
-      digit_sum = {1'b0, i_w_lead[4*i+:4]} + 5'(i_w_lead_carry[i]) + 5'(west_carry);
-      west_carry = digit_sum >= 5'd10;
-      west[4*i+:4] = west_carry ? 4'(digit_sum - 5'd10) : digit_sum[3:0];
-    end
-  end
+  assign {west_carry, west} = elem_lead_sum(i_w_lead, i_w_lead_carry, EST_DIGITS);
 
   // slow selection
   elem_est_t biased_west;
   logic [HALF_STEPS-1:0] above;
-  logic signed [4:0] slow_digit;
+  elem_r_digit_t slow_digit;
 
   always_comb begin
     biased_west = west;
@@ -130,25 +119,27 @@ module vdf_elem_log
     for (int h = 0; h < HALF_STEPS; h++) begin
       above[h] = biased_west >= (int'(index_r) == 2 ? FIRST_THR[h] : SLOW_THR[h]);
     end
-    slow_digit = above[0] ? 5'sd0 : 5'sd9;
+    slow_digit = above[0] ? elem_r_digit_t'(0) : elem_r_digit_t'(9);
     for (int h = 0; h < HALF_STEPS; h++) begin
-      if (above[h] && (h == HALF_STEPS - 1 || !above[h+1])) slow_digit = slow_digit | 5'(8 - h);
+      if (above[h] && (h == HALF_STEPS - 1 || !above[h+1])) begin
+        slow_digit = slow_digit | elem_r_digit_t'(8 - h);
+      end
     end
   end
 
   // fast selection
-  logic signed [4:0] digit_r;
-  logic signed [4:0] digit_nxt;
+  elem_r_digit_t digit_r;
+  elem_r_digit_t digit_nxt;
   logic [3:0] fast_high;
   logic [3:0] fast_low;
-  logic signed [4:0] fast_digit;
+  elem_r_digit_t fast_digit;
 
   always_comb begin
     logic [4:0] units_sum;
     logic [3:0] digit_mod;
     logic [3:0] tenths;
     logic round_up;
-    digit_mod = digit_r[4] ? 4'(digit_r + 5'sd10) : 4'(digit_r);
+    digit_mod = digit_r[ELEM_R_DIGIT_W-1] ? 4'(digit_r + elem_r_digit_t'(10)) : 4'(digit_r);
     units_sum = {1'b0, west[4*EST_DIGITS-5-:4]} + {1'b0, digit_mod};
     fast_high = units_sum >= 5'd10 ? 4'(units_sum - 5'd10) : units_sum[3:0];
     tenths = west[4*EST_DIGITS-9-:4];
@@ -158,7 +149,8 @@ module vdf_elem_log
       fast_low  = 4'd0;
       fast_high = fast_high == 4'd9 ? 4'd0 : fast_high + 4'd1;
     end
-    fast_digit = fast_high >= 4'd5 ? 5'sd10 - 5'(fast_low) : -5'(fast_low);
+    fast_digit = fast_high >= 4'd5 ? elem_r_digit_t'(10) - elem_r_digit_t'(fast_low) :
+        -elem_r_digit_t'(fast_low);
   end
 
   assign digit_nxt = i_select ? slow_digit : fast_digit;
@@ -171,7 +163,7 @@ module vdf_elem_log
 
   // accumulator B
   elem_acc_t acc_sum_r;
-  logic [B_DIGITS-1:0] acc_carry_r;
+  logic [ELEM_B_DIGITS-1:0] acc_carry_r;
   elem_cs_t acc_nxt;
   logic series;
   logic cube_in_range;
@@ -188,7 +180,8 @@ module vdf_elem_log
   // magnitude
   logic result_negative;
 
-  assign result_negative = i_k_negative || (i_k_digits == '0 && i_first_index[7:4] >= 4'd5);
+  assign result_negative = i_k_negative ||
+      (i_k_digits == '0 && i_first_index[4*ELEM_R_LEAD_DIGITS-1-:4] >= 4'd5);
 
   // products are registered before they are added, and without the flush, to keep the late
   // product and flush inputs out of the accumulator
@@ -274,7 +267,7 @@ module vdf_elem_log
       term_cube = x_placed;
       cube_subtract = i_place_negate;
     end else if (i_init && result_negative) begin
-      term_cube = {B_DIGITS{4'd9}};
+      term_cube = {ELEM_B_DIGITS{4'd9}};
     end else if (cube_subtract) begin
       term_cube = align(cubic_term, term_shift + 2 * int'(index_r));
     end
@@ -309,7 +302,7 @@ module vdf_elem_log
 
   // magnitude of a negative B
   always_comb begin
-    for (int i = 0; i < B_DIGITS; i++) negated[4*i+:4] = 4'd9 - resolved_r[4*i+:4];
+    for (int i = 0; i < ELEM_B_DIGITS; i++) negated[4*i+:4] = 4'd9 - resolved_r[4*i+:4];
   end
 
   always_ff @(posedge i_clk) begin
@@ -332,7 +325,7 @@ module vdf_elem_log
 
   // later digits stay in -5..5
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apply && index_r != INDEX_W'(2) |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
+      i_apply && index_r != ELEM_R_INDEX_W'(2) |-> digit_r >= -5'sd5 && digit_r <= 5'sd5);
 
   // unclamped digit inside -9..9
   function automatic int west_value(elem_est_t estimate);
@@ -349,7 +342,8 @@ module vdf_elem_log
   assign west_next = 10 * (west_now + 1000 * int'(digit_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_select && index_r != INDEX_W'(2) |-> west_now >= -19 * HALF_UNIT && west_now < 19 * HALF_UNIT);
+      i_select && index_r != ELEM_R_INDEX_W'(2) |->
+      west_now >= -19 * HALF_UNIT && west_now < 19 * HALF_UNIT);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apply && int'(index_r) >= SHADOW_FIRST |->

@@ -1,22 +1,20 @@
 module vdf_elem_prod
   import vdf_elem_pkg::*;
   import vdf_elem_types_pkg::*;
-#(
-    parameter int INDEX_W = 7
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                              i_d128,
-    input logic                              i_first,
-    input logic        [               19:0] i_first_e,
-    input logic                              i_step,
-    input logic        [        INDEX_W-1:0] i_index,
-    input logic signed [                4:0] i_digit,
-    input logic                              i_settle,
-    input logic                              i_correct,
-    input elem_r_w_t                         i_w_sum,
-    input logic        [ELEM_R_W_DIGITS-1:0] i_w_carry,
+    input logic                                  i_d128,
+    input logic                                  i_first,
+    input elem_r_first_e_t                       i_first_e,
+    input logic                                  i_step,
+    input elem_r_index_t                         i_index,
+    input elem_r_digit_t                         i_digit,
+    input logic                                  i_settle,
+    input logic                                  i_correct,
+    input elem_r_w_t                             i_w_sum,
+    input logic            [ELEM_R_W_DIGITS-1:0] i_w_carry,
 
     output elem_r_e_t o_e
 );
@@ -53,33 +51,33 @@ module vdf_elem_prod
   localparam int LD = ED - 1;
   localparam int L_BITS = 4 * LD;
 
-  elem_r_e_t                 e_sum_r;
-  logic        [     LD-1:0] e_carry_r;
-  logic                      e_pending_r;
-  logic        [INDEX_W-1:0] e_index_r;
-  logic                      e_big_r;
-  logic                      e_one_r;
-  logic                      e_two_r;
-  logic                      e_small_neg_r;
-  logic        [        3:0] e_magnitude_r;
-  logic                      e_negative_r;
-  logic signed [        3:0] e_top;
-  logic        [ L_BITS+3:0] e_guard;
-  logic        [     LD-1:0] e_carry_shifted;
-  logic        [ L_BITS-1:0] multiple_five;
-  logic        [ L_BITS-1:0] multiple_two;
-  logic        [ L_BITS-1:0] multiple_one;
-  logic        [ L_BITS-1:0] top_term;
-  logic                      top_neg;
-  elem_r_e_t                 step_sum;
-  logic        [     LD-1:0] step_carry;
+  elem_r_e_t                  e_sum_r;
+  logic          [    LD-1:0] e_carry_r;
+  logic                       e_pending_r;
+  elem_r_index_t              e_index_r;
+  logic                       e_big_r;
+  logic                       e_one_r;
+  logic                       e_two_r;
+  logic                       e_small_neg_r;
+  logic          [       3:0] e_magnitude_r;
+  logic                       e_negative_r;
+  logic signed   [       3:0] e_top;
+  logic          [L_BITS+3:0] e_guard;
+  logic          [    LD-1:0] e_carry_shifted;
+  logic          [L_BITS-1:0] multiple_five;
+  logic          [L_BITS-1:0] multiple_two;
+  logic          [L_BITS-1:0] multiple_one;
+  logic          [L_BITS-1:0] top_term;
+  logic                       top_neg;
+  elem_r_e_t                  step_sum;
+  logic          [    LD-1:0] step_carry;
 
   // next E step decode
-  logic        [        3:0] digit_magnitude;
-  logic                      repeat_step;
+  logic          [       3:0] digit_magnitude;
+  logic                       repeat_step;
 
-  assign digit_magnitude = i_digit[4] ? 4'(-i_digit) : 4'(i_digit);
-  assign repeat_step = i_index == INDEX_W'(1);
+  assign digit_magnitude = i_digit[ELEM_R_DIGIT_W-1] ? 4'(-i_digit) : 4'(i_digit);
+  assign repeat_step = i_index == ELEM_R_INDEX_W'(1);
 
   // Reset although no step reads them before the first load, because the netlist folds the hold
   // of E into the step logic, where unloaded flops leave E unknown in a simulation started from X.
@@ -93,13 +91,13 @@ module vdf_elem_prod
       e_magnitude_r <= '0;
       e_negative_r <= 1'b0;
     end else if (i_step) begin
-      e_index_r <= repeat_step ? INDEX_W'(2) : i_index;
+      e_index_r <= repeat_step ? ELEM_R_INDEX_W'(2) : i_index;
       e_big_r <= digit_magnitude >= 4'd3;
       e_one_r <= digit_magnitude == 4'd1 || digit_magnitude == 4'd4;
       e_two_r <= digit_magnitude == 4'd2 || digit_magnitude == 4'd3;
-      e_small_neg_r <= i_digit[4] ^ (digit_magnitude >= 4'd3);
+      e_small_neg_r <= i_digit[ELEM_R_DIGIT_W-1] ^ (digit_magnitude >= 4'd3);
       e_magnitude_r <= digit_magnitude;
-      e_negative_r <= i_digit[4];
+      e_negative_r <= i_digit[ELEM_R_DIGIT_W-1];
     end
   end
 

@@ -14,11 +14,25 @@ package vdf_elem_types_pkg;
     logic [4*ELEM_CS_DIGITS-1:0] digits;
   } elem_cs_t;
 
-  // operand placement
+  // operand placement, and the short shift of x near one
   localparam int ELEM_SHIFT_W = 8;
   localparam int ELEM_SHIFT_BIAS = 48;
+  localparam int ELEM_X_SHIFT_W = 5;
 
   typedef logic signed [ELEM_SHIFT_W-1:0] elem_shift_t;
+  typedef logic [ELEM_X_SHIFT_W-1:0] elem_x_shift_t;
+
+  // exponent estimate of exp and the exponent k of the logarithm, up to the largest argument
+  // that does not overflow
+  localparam int ELEM_K_DIGITS = 5;
+  localparam int ELEM_HUGE_ADJ = 4;
+
+  typedef logic [4*ELEM_K_DIGITS-1:0] elem_k_digits_t;
+
+  // pass list
+  localparam int ELEM_SLOT_W = 2;
+
+  typedef logic [ELEM_SLOT_W-1:0] elem_slot_t;
 
   // logarithm digit selection
   localparam int ELEM_EST_DIGITS = 5;
@@ -27,8 +41,13 @@ package vdf_elem_types_pkg;
   typedef logic [4*ELEM_EST_DIGITS-1:0] elem_est_t;
   typedef elem_est_t [ELEM_HALF_STEPS-1:0] elem_thresholds_t;
 
-  // product table of |e|
-  typedef logic [31:0][15:0][7:0] elem_product_table_t;
+  typedef struct packed {
+    logic      carry;
+    elem_est_t digits;
+  } elem_lead_t;
+
+  // product table of |e|, by the digit and a sum digit with its carry bit, two digits each
+  typedef logic [2**ELEM_R_DIGIT_W-1:0][15:0][7:0] elem_product_table_t;
 
   // sequencer states
   typedef enum logic [3:0] {
@@ -75,6 +94,32 @@ package vdf_elem_types_pkg;
       end
     end
     return result;
+  endfunction
+
+  // leading digits of a carry-save value in plain BCD, rippled up from the lowest of count digits
+  function automatic elem_lead_t elem_lead_sum(elem_est_t sum, logic [ELEM_EST_DIGITS-1:0] carry,
+                                               int count);
+    elem_lead_t result;
+    logic [4:0] digit;
+    logic ripple;
+    result = '0;
+    ripple = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      digit = {1'b0, sum[4*(ELEM_EST_DIGITS-count+i)+:4]} + 5'(carry[ELEM_EST_DIGITS-count+i]) +
+          5'(ripple);
+      ripple = digit >= 5'd10;
+      result.digits[4*i+:4] = ripple ? 4'(digit - 5'd10) : digit[3:0];
+    end
+    result.carry = ripple;
+    return result;
+  endfunction
+
+  // BCD digits of k as a number
+  function automatic int unsigned elem_k_value(elem_k_digits_t digits);
+    int unsigned value;
+    value = 0;
+    for (int i = ELEM_K_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(digits[4*i+:4]);
+    return value;
   endfunction
 
   // carry-save to plain BCD
