@@ -33,33 +33,8 @@ module vdf_elem
 
   localparam int WD = ELEM_R_W_DIGITS;
   localparam int IN_FLIGHT = MUL_LAT_D64 + 1;
-  localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + ELEM_R_K_MULTIPLE_DIGITS - 1;
-  localparam int K_UNITS = K_COLUMNS - 1;
   localparam int TAIL_CYCLES = 4;
   localparam int ANNOUNCE_STEPS = ELEM_LEAD + 1 - TAIL_CYCLES;
-
-  function automatic elem_k_digits_t bcd_increment(elem_k_digits_t digits);
-    elem_k_digits_t result;
-    logic ripple;
-    ripple = 1'b1;
-    for (int i = 0; i < ELEM_K_DIGITS; i++) begin
-      if (ripple && digits[4*i+:4] == 4'd9) begin
-        result[4*i+:4] = 4'd0;
-      end else begin
-        result[4*i+:4] = digits[4*i+:4] + 4'(ripple);
-        ripple = 1'b0;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic coef_t pass_operand(elem_pass_const_e sel, coef_t norm);
-    case (sel)
-      CONST_LN10_LO: return ELEM_LN10_LO;
-      OPERAND_NORM: return norm;
-      default: return ELEM_LN10_HI;
-    endcase
-  endfunction
 
   // operation state
   elem_state_e state_r;
@@ -178,96 +153,10 @@ module vdf_elem
   assign product_due   = i_pass_valid && in_flight_r[IN_FLIGHT-1];
   assign product_taken = product_due && !flush_hit;
 
-  // exponent estimate k
-  logic [4*K_COLUMNS-1:0] k_sum_nxt;
-  logic [4*K_COLUMNS-1:0] k_carry_nxt;
-  logic [4*K_COLUMNS-1:0] k_sum_r;
-  logic [4*K_COLUMNS-1:0] k_carry_r;
-  logic [4*K_COLUMNS-1:0] k_product;
-  elem_k_digits_t k_floor;
-  elem_k_digits_t k_digits;
-  logic [EXP_W-1:0] k_value;
-  // the product never carries out of its columns
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic k_carry_out;
-  logic k_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  elem_r_k_multiple_t k_multiple[ELEM_R_K_X_DIGITS];
-
-  for (genvar m = 0; m < ELEM_R_K_X_DIGITS; m++) begin : g_k_rom
-    vdf_elem_k_rom u_k_rom (
-        .i_digit   (norm_r[4*(DIGITS-ELEM_R_K_X_DIGITS+m)+:4]),
-        .o_multiple(k_multiple[m])
-    );
-  end
-
-  // the bias of a negative x goes into the hundredths of k
-  always_comb begin
-    logic [5:0] column[K_COLUMNS];
-    logic [3:0] folded[K_COLUMNS];
-    logic [2:0] column_tens[K_COLUMNS];
-    logic [3:0] fold_sum;
-    for (int i = 0; i < K_COLUMNS; i++) column[i] = '0;
-    for (int m = 0; m < ELEM_R_K_X_DIGITS; m++) begin
-      for (int d = 0; d < ELEM_R_K_MULTIPLE_DIGITS; d++) begin
-        column[m+d] = column[m+d] + 6'(k_multiple[m][4*d+:4]);
-      end
-    end
-    for (int a = 0; a <= ELEM_HUGE_ADJ; a++) begin
-      if (sign_r && adj_r == exp_t'(a)) begin
-        column[K_UNITS-2-a] = column[K_UNITS-2-a] + 6'(ELEM_R_K_BIAS);
-      end
-    end
-    for (int i = 0; i < K_COLUMNS; i++) begin
-      column_tens[i] = column[i] >= 6'd60 ? 3'd6 : column[i] >= 6'd50 ? 3'd5 :
-          column[i] >= 6'd40 ? 3'd4 : column[i] >= 6'd30 ? 3'd3 :
-          column[i] >= 6'd20 ? 3'd2 : column[i] >= 6'd10 ? 3'd1 : 3'd0;
-      folded[i] = 4'(column[i] - 6'(column_tens[i]) * 6'd10);
-    end
-    k_sum_nxt   = '0;
-    k_carry_nxt = '0;
-    for (int i = 0; i < K_COLUMNS; i++) begin
-      fold_sum = folded[i] + (i == 0 ? 4'd0 : 4'(column_tens[i-1]));
-      if (fold_sum >= 4'd10) begin
-        k_sum_nxt[4*i+:4] = fold_sum - 4'd10;
-        if (i < K_COLUMNS - 1) k_carry_nxt[4*(i+1)] = 1'b1;
-      end else begin
-        k_sum_nxt[4*i+:4] = fold_sum;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_DECODE) begin
-      k_sum_r   <= k_sum_nxt;
-      k_carry_r <= k_carry_nxt;
-    end
-  end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(K_COLUMNS)
-  ) u_k_add (
-      .i_x       (k_sum_r),
-      .i_y       (k_carry_r),
-      .i_carry   (1'b0),
-      .o_sum     (k_product),
-      .o_carry   (k_carry_out),
-      .o_all_nine(k_all_nine)
-  );
-
-  always_comb begin
-    k_floor = '0;
-    for (int a = 0; a <= ELEM_HUGE_ADJ; a++) begin
-      if (adj_r == exp_t'(a)) k_floor = elem_k_digits_t'(k_product >> (4 * (K_UNITS - a)));
-    end
-    k_digits = sign_r ? k_floor : bcd_increment(k_floor);
-    k_value  = EXP_W'(elem_k_value(k_digits));
-  end
-
   // remainder loads and pass lists
   exp_t scale_r;
   exp_t scale_nxt;
+  logic [EXP_W-1:0] k_value;
   elem_r_index_t index_r;
   logic iter_place;
   logic iter_ten_ln10;
@@ -583,27 +472,27 @@ module vdf_elem
       .o_negative    (log_negative)
   );
 
-  // pass operands
-  elem_slot_t pass_slot;
-  elem_pass_const_e pass_a;
+  // exponent estimate and pass operands
+  coef_t  pass_a;
   mul_b_t pass_b;
 
-  assign pass_slot = issue_ptr_r + ELEM_SLOT_W'(!func_exp && !func_exp10 && c1_one_r);
-
-  always_comb begin
-    pass_a = pass_slot == ELEM_SLOT_W'(2) ? CONST_LN10_LO : CONST_LN10_HI;
-    pass_b = mul_b_t'(log_k_digits_r);
-    if (func_exp) begin
-      pass_a = pass_slot == '0 ? CONST_LN10_HI : CONST_LN10_LO;
-      pass_b = mul_b_t'(k_digits);
-    end else if (func_exp10) begin
-      pass_b = pass_slot == ELEM_SLOT_W'(1) ? mul_b_t'(frac_digits) :
-          mul_b_t'(frac_digits >> (4 * (DIGITS - MUL_B_DIGITS)));
-    end else if (pass_slot == '0) begin
-      pass_a = OPERAND_NORM;
-      pass_b = log_c1;
-    end
-  end
+  vdf_elem_reduce u_reduce (
+      .i_clk         (i_clk),
+      .i_decode      (state_r == ST_DECODE),
+      .i_sign        (sign_r),
+      .i_adj         (adj_r),
+      .i_norm        (norm_r),
+      .o_k_value     (k_value),
+      .i_func_exp    (func_exp),
+      .i_func_exp10  (func_exp10),
+      .i_c1_one      (c1_one_r),
+      .i_issue_ptr   (issue_ptr_r),
+      .i_frac_digits (frac_digits),
+      .i_log_c1      (log_c1),
+      .i_log_k_digits(log_k_digits_r),
+      .o_pass_a      (pass_a),
+      .o_pass_b      (pass_b)
+  );
 
   // control state
   always_ff @(posedge i_clk) begin
@@ -647,7 +536,7 @@ module vdf_elem
     scale_r <= scale_nxt;
     if (grant_taken) begin
       pass_r.tag <= ctl_r.tag;
-      pass_r.a   <= pass_operand(pass_a, norm_r);
+      pass_r.a   <= pass_a;
       pass_r.b   <= pass_b;
     end
     if (state_r == ST_DECODE) begin

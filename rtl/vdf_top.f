@@ -40,6 +40,7 @@ rtl/vdf_elem_prod.sv
 rtl/vdf_elem_iter.sv
 rtl/vdf_elem_log.sv
 rtl/vdf_elem_final.sv
+rtl/vdf_elem_reduce.sv
 rtl/vdf_elem.sv
 rtl/vdf_cvt.sv
 rtl/vdf_dpd_encode.sv

@@ -14,5 +14,6 @@ rtl/vdf_elem_iter.sv
 rtl/vdf_elem_log.sv
 rtl/vdf_elem_arg.sv
 rtl/vdf_elem_final.sv
+rtl/vdf_elem_reduce.sv
 rtl/vdf_elem.sv
 dv/unit/elem/tb_elem.sv
