@@ -22,8 +22,8 @@ package vdf_elem_types_pkg;
   typedef logic signed [ELEM_SHIFT_W-1:0] elem_shift_t;
   typedef logic [ELEM_X_SHIFT_W-1:0] elem_x_shift_t;
 
-  // exponent estimate of exp and the exponent k of the logarithm, up to the largest argument
-  // that does not overflow
+  // k and the integer digits of x in BCD, and the adjusted exponent at which an exp or 10^x
+  // argument becomes huge
   localparam int ELEM_K_DIGITS = 5;
   localparam int ELEM_HUGE_ADJ = 4;
 
