@@ -32,59 +32,9 @@ module vdf_elem
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
-  localparam int INDEX_W = 7;
-  localparam int B_DIGITS = ELEM_R_A_FRAC + 5;
-  localparam int B_BITS = 4 * B_DIGITS;
-  localparam int SLOT_W = 2;
   localparam int IN_FLIGHT = MUL_LAT_D64 + 1;
-  localparam int K_DIGITS = 5;
-  localparam int K_COLUMNS = ELEM_R_K_X_DIGITS + 6;
-  localparam int HUGE_ADJ = 4;
   localparam int TAIL_CYCLES = 4;
   localparam int ANNOUNCE_STEPS = ELEM_LEAD + 1 - TAIL_CYCLES;
-
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
-    logic [LZ_W-1:0] count;
-    count = LZ_W'(DIGITS);
-    for (int i = 0; i < DIGITS; i++) begin
-      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned bcd_value(logic [4*K_DIGITS-1:0] digits);
-    int unsigned value;
-    value = 0;
-    for (int i = K_DIGITS - 1; i >= 0; i--) value = value * 10 + int'(digits[4*i+:4]);
-    return value;
-  endfunction
-
-  function automatic logic [4*K_DIGITS-1:0] bcd_increment(logic [4*K_DIGITS-1:0] digits);
-    logic [4*K_DIGITS-1:0] result;
-    logic ripple;
-    ripple = 1'b1;
-    for (int i = 0; i < K_DIGITS; i++) begin
-      if (ripple && digits[4*i+:4] == 4'd9) begin
-        result[4*i+:4] = 4'd0;
-      end else begin
-        result[4*i+:4] = digits[4*i+:4] + 4'(ripple);
-        ripple = 1'b0;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic coef_t pass_operand(elem_pass_const_e sel, coef_t norm);
-    case (sel)
-      CONST_LN10_LO: return ELEM_LN10_LO;
-      OPERAND_NORM: return norm;
-      default: return ELEM_LN10_HI;
-    endcase
-  endfunction
 
   // operation state
   elem_state_e state_r;
@@ -108,7 +58,7 @@ module vdf_elem
   logic d128;
 
   assign busy = state_r != ST_IDLE;
-  assign flush_hit = busy && flushed(ctl_r.tag);
+  assign flush_hit = busy && flushed(i_flush_valid, i_flush_tag, ctl_r.tag);
   assign d128 = ctl_r.d128;
   assign func_exp = ctl_r.op == OP_EXP;
   assign func_exp10 = ctl_r.op == OP_EXP10;
@@ -117,11 +67,11 @@ module vdf_elem
 
   // arrival normalization leaves a NaN payload in place
   logic accept;
-  logic [LZ_W-1:0] arrival_lz;
-  logic [LZ_W-1:0] arrival_shift;
+  lz_t  arrival_lz;
+  lz_t  arrival_shift;
   exp_t arrival_adj;
 
-  assign accept = i_valid && !flushed(i_upk.ctl.tag);
+  assign accept = i_valid && !flushed(i_flush_valid, i_flush_tag, i_upk.ctl.tag);
   assign arrival_lz = lead_zeros(i_upk.a.coef);
   assign arrival_shift = i_upk.a.cls == CLS_QNAN || i_upk.a.cls == CLS_SNAN ? '0 : arrival_lz;
   assign arrival_adj = i_upk.a.exp + exp_t'(DIGITS - 1) - exp_t'(arrival_lz);
@@ -140,8 +90,7 @@ module vdf_elem
       cls_r <= i_upk.a.cls;
       norm_r <= i_upk.a.coef << (4 * int'(arrival_shift));
       adj_r <= arrival_adj;
-      is_zero_r <= i_upk.a.cls == CLS_ZERO ||
-          (i_upk.a.cls == CLS_FINITE && arrival_lz == LZ_W'(DIGITS));
+      is_zero_r <= i_upk.a.cls == CLS_ZERO || (i_upk.a.cls == CLS_FINITE && arrival_lz == LZ_ZERO);
     end
   end
 
@@ -151,18 +100,16 @@ module vdf_elem
   logic exp_near;
   exp_t int_value;
   coef_t frac_digits;
-  logic [7:0] log_index;
+  elem_r_lead_t log_index;
   logic log_m_above_one;
   exp_t log_k;
-  logic [4*K_DIGITS-1:0] log_k_digits;
+  elem_k_digits_t log_k_digits;
   mul_b_t log_c1;
   logic log_c1_one;
-  logic [INDEX_W-1:0] log_sigma;
+  elem_r_index_t log_sigma;
   int log_start;
 
-  vdf_elem_arg #(
-      .INDEX_W(INDEX_W)
-  ) u_arg (
+  vdf_elem_arg u_arg (
       .i_func_exp       (func_exp),
       .i_func_exp10     (func_exp10),
       .i_func_log10     (func_log10),
@@ -189,9 +136,9 @@ module vdf_elem
   assign log_start = int'(log_sigma) + 2;
 
   // borrowed passes
-  logic [SLOT_W-1:0] pass_count_r;
-  logic [SLOT_W-1:0] issue_ptr_r;
-  logic [SLOT_W-1:0] return_ptr_r;
+  elem_slot_t pass_count_r;
+  elem_slot_t issue_ptr_r;
+  elem_slot_t return_ptr_r;
   logic [IN_FLIGHT-1:0] in_flight_r;
   logic borrow_req_r;
   logic pass_valid_r;
@@ -199,109 +146,30 @@ module vdf_elem
   logic grant_taken;
   logic product_due;
   logic product_taken;
-  logic [SLOT_W-1:0] pass_count_nxt;
+  elem_slot_t pass_count_nxt;
   logic pass_load;
 
   assign grant_taken   = borrow_req_r && i_borrow_grant && !flush_hit;
   assign product_due   = i_pass_valid && in_flight_r[IN_FLIGHT-1];
   assign product_taken = product_due && !flush_hit;
 
-  // exponent estimate k
-  logic [4*K_COLUMNS-1:0] k_sum_nxt;
-  logic [4*K_COLUMNS-1:0] k_carry_nxt;
-  logic [4*K_COLUMNS-1:0] k_sum_r;
-  logic [4*K_COLUMNS-1:0] k_carry_r;
-  logic [4*K_COLUMNS-1:0] k_product;
-  logic [4*K_DIGITS-1:0] k_floor;
-  logic [4*K_DIGITS-1:0] k_digits;
-  logic [EXP_W-1:0] k_value;
-  // the product never carries out of its columns
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic k_carry_out;
-  logic k_all_nine;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic [27:0] k_multiple[ELEM_R_K_X_DIGITS];
-
-  for (genvar m = 0; m < ELEM_R_K_X_DIGITS; m++) begin : g_k_rom
-    vdf_elem_k_rom u_k_rom (
-        .i_digit   (norm_r[4*(DIGITS-ELEM_R_K_X_DIGITS+m)+:4]),
-        .o_multiple(k_multiple[m])
-    );
-  end
-
-  always_comb begin
-    logic [5:0] column[K_COLUMNS];
-    logic [3:0] folded[K_COLUMNS];
-    logic [2:0] column_tens[K_COLUMNS];
-    logic [3:0] fold_sum;
-    for (int i = 0; i < K_COLUMNS; i++) column[i] = '0;
-    for (int m = 0; m < ELEM_R_K_X_DIGITS; m++) begin
-      for (int d = 0; d < 7; d++) column[m+d] = column[m+d] + 6'(k_multiple[m][4*d+:4]);
-    end
-    for (int a = 0; a <= HUGE_ADJ; a++) begin
-      if (sign_r && adj_r == exp_t'(a)) column[9-a] = column[9-a] + 6'(ELEM_R_K_BIAS);
-    end
-    for (int i = 0; i < K_COLUMNS; i++) begin
-      column_tens[i] = 3'(column[i] / 6'd10);
-      folded[i] = 4'(column[i] - 6'(column_tens[i]) * 6'd10);
-    end
-    k_sum_nxt   = '0;
-    k_carry_nxt = '0;
-    for (int i = 0; i < K_COLUMNS; i++) begin
-      fold_sum = folded[i] + (i == 0 ? 4'd0 : 4'(column_tens[i-1]));
-      if (fold_sum >= 4'd10) begin
-        k_sum_nxt[4*i+:4] = fold_sum - 4'd10;
-        if (i < K_COLUMNS - 1) k_carry_nxt[4*(i+1)] = 1'b1;
-      end else begin
-        k_sum_nxt[4*i+:4] = fold_sum;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_DECODE) begin
-      k_sum_r   <= k_sum_nxt;
-      k_carry_r <= k_carry_nxt;
-    end
-  end
-
-  vdf_bcd_add #(
-      .NUM_DIGITS(K_COLUMNS)
-  ) u_k_add (
-      .i_x       (k_sum_r),
-      .i_y       (k_carry_r),
-      .i_carry   (1'b0),
-      .o_sum     (k_product),
-      .o_carry   (k_carry_out),
-      .o_all_nine(k_all_nine)
-  );
-
-  always_comb begin
-    k_floor = '0;
-    for (int a = 0; a <= HUGE_ADJ; a++) begin
-      if (adj_r == exp_t'(a)) k_floor = (4 * K_DIGITS)'(k_product >> (4 * (K_COLUMNS - 1 - a)));
-    end
-    k_digits = sign_r ? k_floor : bcd_increment(k_floor);
-    k_value  = EXP_W'(bcd_value(k_digits));
-  end
-
   // remainder loads and pass lists
   exp_t scale_r;
   exp_t scale_nxt;
-  logic [INDEX_W-1:0] index_r;
+  logic [EXP_W-1:0] k_value;
+  elem_r_index_t index_r;
   logic iter_place;
   logic iter_ten_ln10;
   logic iter_first;
   logic iter_step;
   logic iter_clear;
   int last_index;
-  logic [INDEX_W-1:0] index_nxt;
-  logic [INDEX_W-1:0] sigma_r;
-  logic [INDEX_W-1:0] log_last_r;
+  elem_r_index_t index_nxt;
+  elem_r_index_t sigma_r;
+  elem_r_index_t log_last_r;
   logic log_start_r;
   logic c1_one_r;
-  logic [4*K_DIGITS-1:0] log_k_digits_r;
+  elem_k_digits_t log_k_digits_r;
   logic log_k_negative_r;
   logic log_init;
   logic log_unit;
@@ -314,8 +182,8 @@ module vdf_elem
   logic acc_capture;
   logic acc_product_valid_r;
   logic products_due;
-  logic signed [4:0] log_digit;
-  logic [B_BITS-1:0] log_magnitude;
+  elem_r_digit_t log_digit;
+  elem_acc_t log_magnitude;
   logic log_negative;
 
   // next W placement
@@ -328,7 +196,7 @@ module vdf_elem
   logic w_place_load;
 
   // x near one is placed into B at the accept, and k ln10 by its high or low pass
-  logic [4:0] x_shift_r;
+  elem_x_shift_t x_shift_r;
   logic product_low_r;
   logic b_negate_r;
 
@@ -371,10 +239,11 @@ module vdf_elem
           acc_x = 1'b1;
           state_nxt = ST_LRESOLVE;
         end else if (func_log || func_log10) begin
-          index_nxt = INDEX_W'(log_start);
+          index_nxt = ELEM_R_INDEX_W'(log_start);
           pass_load = 1'b1;
-          pass_count_nxt = SLOT_W'(!log_c1_one) +
-              (func_log && log_k != '0 ? (d128 ? SLOT_W'(2) : SLOT_W'(1)) : SLOT_W'(0));
+          pass_count_nxt = ELEM_SLOT_W'(!log_c1_one) +
+              (func_log && log_k != '0 ? (d128 ? ELEM_SLOT_W'(2) : ELEM_SLOT_W'(1)) :
+               ELEM_SLOT_W'(0));
           w_place_load = 1'b1;
           w_negate_nxt = 1'b0;
           w_norm_nxt = log_c1_one;
@@ -396,7 +265,7 @@ module vdf_elem
           iter_ten_ln10 = !sign_r;
           scale_nxt = sign_r ? -int_value : int_value + 1'b1;
           pass_load = 1'b1;
-          pass_count_nxt = d128 ? SLOT_W'(3) : SLOT_W'(2);
+          pass_count_nxt = d128 ? ELEM_SLOT_W'(3) : ELEM_SLOT_W'(2);
           w_place_load = 1'b1;
           w_shift_nxt = elem_shift_t'(ELEM_R_FRAC - 40) - elem_shift_t'(adj_r);
           w_negate_nxt = sign_r;
@@ -407,7 +276,7 @@ module vdf_elem
       ST_ESTIMATE_K: begin
         scale_nxt = sign_r ? -exp_t'(k_value) : exp_t'(k_value);
         pass_load = 1'b1;
-        pass_count_nxt = d128 ? SLOT_W'(2) : SLOT_W'(1);
+        pass_count_nxt = d128 ? ELEM_SLOT_W'(2) : ELEM_SLOT_W'(1);
         w_place_load = 1'b1;
         w_shift_nxt = elem_shift_t'(32 - ELEM_R_FRAC);
         w_negate_nxt = !sign_r;
@@ -498,7 +367,7 @@ module vdf_elem
       w_shift_r  <= -elem_shift_t'(arrival_adj + exp_t'(ELEM_R_FRAC - DIGITS + 2));
       w_negate_r <= i_upk.a.sign;
       w_norm_r   <= 1'b1;
-      x_shift_r  <= 5'(-(arrival_adj + exp_t'(ELEM_R_A_FRAC - DIGITS + 1)));
+      x_shift_r  <= ELEM_X_SHIFT_W'(-(arrival_adj + exp_t'(ELEM_R_A_FRAC - DIGITS + 1)));
       b_negate_r <= i_upk.a.sign;
     end else begin
       if (w_place_load) begin
@@ -518,12 +387,10 @@ module vdf_elem
   // remainder, digits and rows
   elem_r_w_t w_sum;
   logic [WD-1:0] w_carry;
-  logic signed [4:0] iter_digit;
-  logic [19:0] first_e;
+  elem_r_digit_t iter_digit;
+  elem_r_first_e_t first_e;
 
-  vdf_elem_iter #(
-      .ITER_INDEX_W(INDEX_W)
-  ) u_iter (
+  vdf_elem_iter u_iter (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (iter_clear),
@@ -548,9 +415,7 @@ module vdf_elem
   // product E and correction
   elem_r_e_t e_value;
 
-  vdf_elem_prod #(
-      .INDEX_W(INDEX_W)
-  ) u_prod (
+  vdf_elem_prod u_prod (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_d128   (d128),
@@ -575,16 +440,14 @@ module vdf_elem
     else acc_product_valid_r <= acc_capture;
   end
 
-  vdf_elem_log #(
-      .INDEX_W(INDEX_W)
-  ) u_log (
+  vdf_elem_log u_log (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (iter_clear),
       .i_d128        (d128),
       .i_log10       (func_log10),
       .i_start       (state_r == ST_DECODE),
-      .i_start_index (INDEX_W'(log_start)),
+      .i_start_index (ELEM_R_INDEX_W'(log_start)),
       .i_w_lead      (w_sum[4*WD-1-:4*ELEM_EST_DIGITS]),
       .i_w_lead_carry(w_carry[WD-1-:ELEM_EST_DIGITS]),
       .i_select      (log_select),
@@ -609,27 +472,27 @@ module vdf_elem
       .o_negative    (log_negative)
   );
 
-  // pass operands
-  logic [SLOT_W-1:0] pass_slot;
-  elem_pass_const_e pass_a;
+  // exponent estimate and pass operands
+  coef_t  pass_a;
   mul_b_t pass_b;
 
-  assign pass_slot = issue_ptr_r + SLOT_W'(!func_exp && !func_exp10 && c1_one_r);
-
-  always_comb begin
-    pass_a = pass_slot == SLOT_W'(2) ? CONST_LN10_LO : CONST_LN10_HI;
-    pass_b = mul_b_t'(log_k_digits_r);
-    if (func_exp) begin
-      pass_a = pass_slot == '0 ? CONST_LN10_HI : CONST_LN10_LO;
-      pass_b = mul_b_t'(k_digits);
-    end else if (func_exp10) begin
-      pass_b = pass_slot == SLOT_W'(1) ? mul_b_t'(frac_digits) :
-          mul_b_t'(frac_digits >> (4 * (DIGITS - MUL_B_DIGITS)));
-    end else if (pass_slot == '0) begin
-      pass_a = OPERAND_NORM;
-      pass_b = log_c1;
-    end
-  end
+  vdf_elem_reduce u_reduce (
+      .i_clk         (i_clk),
+      .i_decode      (state_r == ST_DECODE),
+      .i_sign        (sign_r),
+      .i_adj         (adj_r),
+      .i_norm        (norm_r),
+      .o_k_value     (k_value),
+      .i_func_exp    (func_exp),
+      .i_func_exp10  (func_exp10),
+      .i_c1_one      (c1_one_r),
+      .i_issue_ptr   (issue_ptr_r),
+      .i_frac_digits (frac_digits),
+      .i_log_c1      (log_c1),
+      .i_log_k_digits(log_k_digits_r),
+      .o_pass_a      (pass_a),
+      .o_pass_b      (pass_b)
+  );
 
   // control state
   always_ff @(posedge i_clk) begin
@@ -661,9 +524,9 @@ module vdf_elem
       end else begin
         if (grant_taken) issue_ptr_r <= issue_ptr_r + 1'b1;
         if (product_taken) return_ptr_r <= return_ptr_r + 1'b1;
-        borrow_req_r <= (issue_ptr_r + SLOT_W'(grant_taken)) != pass_count_r;
+        borrow_req_r <= (issue_ptr_r + ELEM_SLOT_W'(grant_taken)) != pass_count_r;
       end
-      if (state_r == ST_FIRST) index_r <= INDEX_W'(1);
+      if (state_r == ST_FIRST) index_r <= ELEM_R_INDEX_W'(1);
       else if (state_r == ST_ITER) index_r <= index_r + 1'b1;
       else index_r <= index_nxt;
     end
@@ -673,15 +536,16 @@ module vdf_elem
     scale_r <= scale_nxt;
     if (grant_taken) begin
       pass_r.tag <= ctl_r.tag;
-      pass_r.a   <= pass_operand(pass_a, norm_r);
+      pass_r.a   <= pass_a;
       pass_r.b   <= pass_b;
     end
     if (state_r == ST_DECODE) begin
-      sigma_r <= INDEX_W'(log_sigma);
+      sigma_r <= ELEM_R_INDEX_W'(log_sigma);
       c1_one_r <= log_c1_one;
       log_k_digits_r <= log_k_digits;
       log_k_negative_r <= log_k[EXP_W-1];
-      log_last_r <= INDEX_W'(log_start + (d128 ? ELEM_R_ITER_LOG_D128 : ELEM_R_ITER_LOG_D64) - 1);
+      log_last_r <= ELEM_R_INDEX_W'(log_start +
+          (d128 ? ELEM_R_ITER_LOG_D128 : ELEM_R_ITER_LOG_D64) - 1);
     end
   end
 
@@ -689,10 +553,7 @@ module vdf_elem
   rnd_t computed;
   rnd_t record;
 
-  vdf_elem_final #(
-      .INDEX_W (INDEX_W),
-      .B_DIGITS(B_DIGITS)
-  ) u_final (
+  vdf_elem_final u_final (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_decode   (state_r == ST_DECODE),
