@@ -2,7 +2,6 @@
 import argparse
 import shutil
 import subprocess
-import sys
 from decimal import (Context, Decimal, ROUND_CEILING, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP,
                      getcontext)
 from pathlib import Path
