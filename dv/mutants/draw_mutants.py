@@ -122,7 +122,8 @@ def draw(lines, count, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--control", nargs="+", required=True, help="control-logic files")
-    parser.add_argument("--datapath", nargs="+", required=True, help="datapath files")
+    parser.add_argument("--datapath", nargs="+", default=[],
+                        help="datapath files, left out for a change that added no datapath line")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="vilaine")
     parser.add_argument("--since", help="draw only from lines added since this revision")
@@ -137,7 +138,8 @@ def main():
             rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
     taken = {(row[1], row[2]) for row in rows}
     picked = []
-    for group, share in ((args.control, args.count // 2), (args.datapath, args.count - args.count // 2)):
+    control_share = args.count // 2 if args.datapath else args.count
+    for group, share in ((args.control, control_share), (args.datapath, args.count - control_share)):
         pool = [line for line in candidates(group, args.since) if tuple(line.split(":")) not in taken]
         picked += draw(pool, share, args.seed)
     # ids of rows that left the table are not given again
