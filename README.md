@@ -111,7 +111,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 8,943 issues in vdf_issue beside 5,918 loads and stores, no assertion failed | `make formal-sim` |
 | whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 248 s | `make gate` (netlists of commit 47c2d8a) |
-| mutants (deliberate test bugs), 62 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round and vdf_lsq (none in vdf_hold, vdf_retire or vdf_top), each draw half from control and half from datapath files | every mutant caught or proved equivalent, at most two waived | 58 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71) | `make mutants` |
+| mutants (deliberate test bugs), 68 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round and vdf_lsq (none in vdf_hold, vdf_retire or vdf_top), each draw half from control and half from datapath files except the draw over the older-load lookup, which added control lines only | every mutant caught or proved equivalent, at most two waived | 64 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71). The 20 rows of vdf_issue, vdf_reserve, vdf_operand_select and vdf_lsq ran with the planted bug P01, which was caught, on commit 4e57d77 in 550 s with 2 jobs. The other 48 rows ran in the last run of the whole table, before the shared helpers moved into vdf_pkg | `make mutants` |
 
 ### Synthesis
 
@@ -194,7 +194,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format, a remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1). Without it the drawn remainders of that test reach 22 and 40 cycles.
 - `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane, vdf_glue, vdf_issue, vdf_unpack_glue, vdf_div, vdf_elem_final, vdf_regfile_slice, vdf_elem_glue, vdf_elem_log, vdf_mul_subtree, vdf_elem_prod, vdf_mul_sum and vdf_unpack_convert, each routed with no DRC violation and no negative slack at either corner. vdf_mul_glue, vdf_retire_glue and vdf_elem_iter have not been laid out to the end, because a partition of 10,000 to 35,000 cells takes half an hour to four hours here and at most three fit in memory at once. Their best figures are the synthesis slacks of the tables above, each met at both corners.
 - vdf_lsq, laid out on commit 010bf5f, is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 8 ps (44 ps in total over 14 outputs) on the paths from `i_src_tag` through the tag-age compare of each entry and the search for the youngest older load to `o_lsq_sb`. These paths run from port to port, so the SDC of `make synth` leaves them 40% of the period after the input and output delays, and a partition must close alone. The lookup now compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see Operand select in the microarchitecture manual). `make synth-vdf_lsq` gives a worst setup slack of +285 ps at the slow corner after the change and +112 ps before, and `make synth-vdf_issue` +393 ps after and +445 ps before. The synthesis table above and the whole-block figures predate the change, and vdf_lsq has not been laid out again.
-- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits.
+- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq. All six come from control files, because that change added no datapath line.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue, and no result is affected.
