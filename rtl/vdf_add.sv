@@ -24,26 +24,6 @@ module vdf_add
   localparam int WINDOW_D64 = DIGITS_D64 + 2;
   localparam int CMP_W = 4;
 
-
-  function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
-    logic [LZ_W-1:0] count;
-    count = LZ_ZERO;
-    for (int i = 0; i < DIGITS; i++) begin
-      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
-    end
-    return count;
-  endfunction
-
-  function automatic logic [SUM_W-1:0] nines_complement(logic [SUM_W-1:0] value);
-    logic [SUM_W-1:0] result;
-    for (int i = 0; i < SUM_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
-    return result;
-  endfunction
-
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   // operation decode
   opcode_e op;
   logic    illegal;
@@ -340,7 +320,7 @@ module vdf_add
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
-    else s1_valid_r <= i_valid && !flushed(i_upk.ctl.tag);
+    else s1_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_upk.ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -442,7 +422,7 @@ module vdf_add
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s2_valid_r <= 1'b0;
-    else s2_valid_r <= s1_valid_r && !flushed(s1_ctl_r.tag);
+    else s2_valid_r <= s1_valid_r && !flushed(i_flush_valid, i_flush_tag, s1_ctl_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -462,7 +442,7 @@ module vdf_add
     s2_pref_r <= s1_pref_r;
     s2_unordered_r <= s1_unordered_r;
     s2_hi_r <= hi_shifted;
-    s2_addend_r <= s1_eff_sub_r ? nines_complement(lo_shifted) : lo_shifted;
+    s2_addend_r <= s1_eff_sub_r ? SUM_W'(nines_complement(bcd_wide_t'(lo_shifted))) : lo_shifted;
     s2_carry_in_r <= s1_eff_sub_r && !lo_sticky;
     s2_sticky_r <= lo_sticky;
     s2_lo_coef_r <= s1_lo_coef_r;
@@ -599,7 +579,7 @@ module vdf_add
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s3_valid_r <= 1'b0;
-    else s3_valid_r <= s2_valid_r && !flushed(s2_ctl_r.tag);
+    else s3_valid_r <= s2_valid_r && !flushed(i_flush_valid, i_flush_tag, s2_ctl_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -648,7 +628,7 @@ module vdf_add
   vdf_bcd_add #(
       .NUM_DIGITS(SUM_DIGITS)
   ) u_negate (
-      .i_x       (nines_complement(s3_sum_r)),
+      .i_x       (SUM_W'(nines_complement(bcd_wide_t'(s3_sum_r)))),
       .i_y       ('0),
       .i_carry   (1'b1),
       .o_sum     (negated_sum),
@@ -718,11 +698,11 @@ module vdf_add
       s4_valid_r  <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
-      s4_valid_r <= s3_valid_r && s3_long && !flushed(s3_ctl_r.tag);
+      s4_valid_r <= s3_valid_r && s3_long && !flushed(i_flush_valid, i_flush_tag, s3_ctl_r.tag);
       out_valid_r <= (s3_valid_r && !s3_long && !flushed(
-          s3_ctl_r.tag
+          i_flush_valid, i_flush_tag, s3_ctl_r.tag
       )) || (s4_valid_r && !flushed(
-          s4_rnd_r.tag
+          i_flush_valid, i_flush_tag, s4_rnd_r.tag
       ));
     end
   end

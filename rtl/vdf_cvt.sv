@@ -19,10 +19,6 @@ module vdf_cvt
   localparam int PACKED_HIGH_W = 4 * PACKED_HIGH_DIGITS;
   localparam int STAGES = CVT_LAT;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   // operation decode
   opcode_e op;
   logic    op_format;
@@ -130,8 +126,9 @@ module vdf_cvt
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r[0] <= i_valid && !flushed(i_upk.ctl.tag);
-      for (int s = 1; s < STAGES; s++) valid_r[s] <= valid_r[s-1] && !flushed(stage_r[s-1].tag);
+      valid_r[0] <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_upk.ctl.tag);
+      for (int s = 1; s < STAGES; s++)
+      valid_r[s] <= valid_r[s-1] && !flushed(i_flush_valid, i_flush_tag, stage_r[s-1].tag);
     end
   end
 
@@ -166,11 +163,11 @@ module vdf_cvt
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !flushed(
-      i_upk.ctl.tag
+      i_flush_valid, i_flush_tag, i_upk.ctl.tag
   ) ##1 !flushed(
-      stage_r[0].tag
+      i_flush_valid, i_flush_tag, stage_r[0].tag
   ) ##1 !flushed(
-      stage_r[1].tag
+      i_flush_valid, i_flush_tag, stage_r[1].tag
   ) |=> o_valid && o_rnd.tag == $past(
       i_upk.ctl.tag, STAGES
   ));

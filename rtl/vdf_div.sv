@@ -27,19 +27,6 @@ module vdf_div
   localparam int ROOT_TOP_W = 14;
   localparam int ROOT_REST_W = 8;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
-    logic [LZ_W-1:0] count;
-    count = LZ_ZERO;
-    for (int i = 0; i < DIGITS; i++) begin
-      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
-    end
-    return count;
-  endfunction
-
   // four-digit integer square root
   function automatic logic [ROOT_W-1:0] small_root(logic [ROOT_TOP_W-1:0] value);
     logic [ROOT_W-1:0] root;
@@ -88,8 +75,10 @@ module vdf_div
   logic       op_rem_r;
   logic       start;
 
-  assign flush_hit = state_r != ST_IDLE && flushed(ctl_r.tag);
-  assign start = state_r == ST_IDLE && i_valid && !flushed(i_upk.ctl.tag);
+  assign flush_hit = state_r != ST_IDLE && flushed(i_flush_valid, i_flush_tag, ctl_r.tag);
+  assign start = state_r == ST_IDLE && i_valid && !flushed(
+      i_flush_valid, i_flush_tag, i_upk.ctl.tag
+  );
 
   // operation decode
   opcode_e op;
@@ -556,7 +545,7 @@ module vdf_div
     record.flags = res_flags_r;
   end
 
-  assign o_req = req_r && !flushed(ctl_r.tag);
+  assign o_req = req_r && !flushed(i_flush_valid, i_flush_tag, ctl_r.tag);
   assign o_req_d128 = ctl_r.d128;
 
   always_ff @(posedge i_clk) begin

@@ -1,4 +1,5 @@
 module vdf_div_final
+  import vdf_pkg::*;
   import vdf_div_pkg::*;
 (
     input  frame_t       i_residual,
@@ -70,7 +71,7 @@ module vdf_div_final
       .NUM_DIGITS(FRAME_DIGITS)
   ) u_convert (
       .i_x       (positive_part(chosen)),
-      .i_y       (nines_complement(negative_part(chosen))),
+      .i_y       (frame_t'(nines_complement(bcd_wide_t'(negative_part(chosen))))),
       .i_carry   (1'b1),
       .o_sum     (o_remainder),
       .o_carry   (convert_carry),

@@ -88,12 +88,6 @@ package vdf_div_pkg;
     return result;
   endfunction
 
-  function automatic frame_t nines_complement(frame_t value);
-    frame_t result;
-    for (int i = 0; i < FRAME_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
-    return result;
-  endfunction
-
   // signed-digit positive and negative parts
   function automatic frame_t positive_part(frame_t value);
     frame_t result;

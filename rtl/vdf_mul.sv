@@ -26,10 +26,6 @@ module vdf_mul
   localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
   localparam int DIFF_W = EXP_W + 2;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   function automatic logic [COUNT_W-1:0] digit_count(coef_t coef);
     logic [COUNT_W-1:0] count;
     count = '0;
@@ -213,7 +209,7 @@ module vdf_mul
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hold_valid_r <= 1'b0;
-    else hold_valid_r <= i_valid && ctl.d128 && !flushed(ctl.tag);
+    else hold_valid_r <= i_valid && ctl.d128 && !flushed(i_flush_valid, i_flush_tag, ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -296,9 +292,12 @@ module vdf_mul
     if (!i_rst_n) begin
       for (int i = 0; i < PASS_DELAY; i++) pass_valid_r[i] <= 1'b0;
     end else begin
-      pass_valid_r[0] <= prod_valid && prod_kind == PASS_BORROWED && !flushed(prod_op.tag);
+      pass_valid_r[0] <= prod_valid && prod_kind == PASS_BORROWED && !flushed(
+          i_flush_valid, i_flush_tag, prod_op.tag
+      );
       for (int i = 1; i < PASS_DELAY; i++) begin
-        pass_valid_r[i] <= pass_valid_r[i-1] && !flushed(pass_tag_r[i-1]);
+        pass_valid_r[i] <= pass_valid_r[i-1] &&
+            !flushed(i_flush_valid, i_flush_tag, pass_tag_r[i-1]);
       end
     end
   end

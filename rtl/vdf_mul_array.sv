@@ -21,10 +21,6 @@ module vdf_mul_array
   localparam int ADD_DIGITS = WIDE_DIGITS / 2;
   localparam int ADD_W = ADD_DIGITS * 4;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   function automatic logic [3:0] to_4221(logic [3:0] digit);
     case (digit)
       4'd1: to_4221 = 4'b0001;
@@ -83,7 +79,7 @@ module vdf_mul_array
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) multiples_valid_r <= 1'b0;
-    else multiples_valid_r <= i_valid && !flushed(i_op.tag);
+    else multiples_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_op.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -116,7 +112,8 @@ module vdf_mul_array
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tree_valid_r <= 1'b0;
-    else tree_valid_r <= multiples_valid_r && !flushed(multiples_op_r.tag);
+    else
+      tree_valid_r <= multiples_valid_r && !flushed(i_flush_valid, i_flush_tag, multiples_op_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -196,7 +193,10 @@ module vdf_mul_array
   // The high pass stops here. Its vectors stay in the tree registers for the low pass to merge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) add_valid_r <= 1'b0;
-    else add_valid_r <= tree_valid_r && tree_kind_r != PASS_HIGH && !flushed(tree_op_r.tag);
+    else
+      add_valid_r <= tree_valid_r && tree_kind_r != PASS_HIGH && !flushed(
+          i_flush_valid, i_flush_tag, tree_op_r.tag
+      );
   end
 
   always_ff @(posedge i_clk) begin
@@ -234,7 +234,7 @@ module vdf_mul_array
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) prod_valid_r <= 1'b0;
-    else prod_valid_r <= add_valid_r && !flushed(add_op_r.tag);
+    else prod_valid_r <= add_valid_r && !flushed(i_flush_valid, i_flush_tag, add_op_r.tag);
   end
 
   always_ff @(posedge i_clk) begin

@@ -15,16 +15,6 @@ module vdf_mul_sum
 
   localparam int EXCESS_W = 6;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic window_t nines_complement(window_t value);
-    window_t result;
-    for (int i = 0; i < WINDOW_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
-    return result;
-  endfunction
-
   function automatic logic [LEAD_W-1:0] digit_count(window_t value);
     logic [LEAD_W-1:0] count;
     count = '0;
@@ -63,7 +53,7 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) align_valid_r <= 1'b0;
-    else align_valid_r <= i_valid && !flushed(i_op.tag);
+    else align_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_op.tag);
   end
 
   // An effective subtraction with sticky set leaves out the +1 of the ten's complement, which
@@ -106,7 +96,7 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) low_valid_r <= 1'b0;
-    else low_valid_r <= align_valid_r && !flushed(align_op_r.tag);
+    else low_valid_r <= align_valid_r && !flushed(i_flush_valid, i_flush_tag, align_op_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -149,7 +139,10 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wide_valid_r <= 1'b0;
-    else wide_valid_r <= low_valid_r && low_op_r.d128 && !flushed(low_op_r.tag);
+    else
+      wide_valid_r <= low_valid_r && low_op_r.d128 && !flushed(
+          i_flush_valid, i_flush_tag, low_op_r.tag
+      );
   end
 
   always_ff @(posedge i_clk) begin
@@ -217,9 +210,9 @@ module vdf_mul_sum
     if (!i_rst_n) norm_valid_r <= 1'b0;
     else
       norm_valid_r <= (short_valid && !flushed(
-          low_op_r.tag
+          i_flush_valid, i_flush_tag, low_op_r.tag
       )) || (wide_valid_r && !flushed(
-          wide_op_r.tag
+          i_flush_valid, i_flush_tag, wide_op_r.tag
       ));
   end
 
@@ -281,7 +274,7 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
-    else out_valid_r <= norm_valid_r && !flushed(norm_op_r.tag);
+    else out_valid_r <= norm_valid_r && !flushed(i_flush_valid, i_flush_tag, norm_op_r.tag);
   end
 
   always_ff @(posedge i_clk) begin

@@ -28,10 +28,6 @@ module vdf_round
   localparam logic [BIN_W-1:0] BIN_TEN_33 = ten_power(DIGITS - 1);
   localparam logic [BIN_W-1:0] BIN_MAX_D128 = ten_power(DIGITS) - 1;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   function automatic shift_t saturate(bexp_t value);
     if (value > bexp_t'(SHIFT_SAT)) return shift_t'(SHIFT_SAT);
     if (value < -bexp_t'(SHIFT_SAT + 1)) return shift_t'(-SHIFT_SAT - 1);
@@ -259,7 +255,7 @@ module vdf_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) align_valid_r <= 1'b0;
-    else align_valid_r <= i_valid && !flushed(i_rnd.tag);
+    else align_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_rnd.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -538,7 +534,8 @@ module vdf_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) enc_valid_r <= 1'b0;
-    else enc_valid_r <= align_valid_r && wide && !flushed(align_r.ctl.tag);
+    else
+      enc_valid_r <= align_valid_r && wide && !flushed(i_flush_valid, i_flush_tag, align_r.ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -594,7 +591,8 @@ module vdf_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
-    else out_valid_r <= (last_d128 || last_d64) && !flushed(out_nxt.tag);
+    else
+      out_valid_r <= (last_d128 || last_d64) && !flushed(i_flush_valid, i_flush_tag, out_nxt.tag);
   end
 
   always_ff @(posedge i_clk) begin

@@ -19,7 +19,6 @@ module vdf_round_int
     output logic   o_negate
 );
 
-
   // largest magnitudes, in BCD
   localparam bcd_t UNSIGNED_MAX = bcd_t'(80'h18446744073709551615);
   localparam bcd_t SIGNED_POSITIVE_MAX = bcd_t'(76'h9223372036854775807);

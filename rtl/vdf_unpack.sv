@@ -14,10 +14,6 @@ module vdf_unpack
     output upk_t                o_upk
 );
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   function automatic logic integer_op(opcode_e op);
     return op == OP_CVT_FROM_S64 || op == OP_CVT_FROM_U64;
   endfunction
@@ -29,7 +25,7 @@ module vdf_unpack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
-    else s1_valid_r <= i_valid && !flushed(i_ctl.tag);
+    else s1_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -88,7 +84,7 @@ module vdf_unpack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
-    else out_valid_r <= s1_valid_r && !flushed(s1_ctl_r.tag);
+    else out_valid_r <= s1_valid_r && !flushed(i_flush_valid, i_flush_tag, s1_ctl_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
