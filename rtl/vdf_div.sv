@@ -225,7 +225,7 @@ module vdf_div
   frame_t                       quotient_minus_r;
   pointer_t                     pointer_r;
   thresholds_t                  thresholds_r;
-  count_t                       count_r;
+  step_count_t                  count_r;
   logic        [    ROOT_W-1:0] root_r;
   logic        [ROOT_TOP_W-1:0] root_top_r;
   logic                         last_odd_r;
@@ -254,14 +254,14 @@ module vdf_div
   assign shift_out = shift_in << (4 * shift_digits);
 
   // operand normalization
-  wide_exp_t x_lead_exp;
-  wide_exp_t d_lead_exp;
-  wide_exp_t lead_diff;
-  logic      root_odd;
-  logic      rem_small;
-  count_t    norm_count;
-  exp_t      norm_exp;
-  frame_t    norm_frame;
+  wide_exp_t   x_lead_exp;
+  wide_exp_t   d_lead_exp;
+  wide_exp_t   lead_diff;
+  logic        root_odd;
+  logic        rem_small;
+  step_count_t norm_count;
+  exp_t        norm_exp;
+  frame_t      norm_frame;
 
   assign a_coef = residual_r[COEF_W-1:0];
   assign x_lead_exp = WIDE_EXP_W'(a_exp_r) + WIDE_EXP_W'(DIGITS - 1) - WIDE_EXP_W'(a_lz_r);
@@ -272,16 +272,16 @@ module vdf_div
 
   always_comb begin
     if (op_sqrt_r) begin
-      norm_count = ctl_r.d128 ? count_t'(ROOT_STEPS_D128) : count_t'(ROOT_STEPS_D64);
+      norm_count = ctl_r.d128 ? step_count_t'(ROOT_STEPS_D128) : step_count_t'(ROOT_STEPS_D64);
       norm_exp   = exp_t'(x_lead_exp >>> 1) - (ctl_r.d128 ? exp_t'(DIGITS) : exp_t'(DIGITS_D64));
       norm_frame = root_odd ? {shift_out, 8'h00} : {4'h0, shift_out, 4'h0};
     end else if (op_rem_r) begin
-      norm_count = count_t'(lead_diff + wide_exp_t'(1));
+      norm_count = step_count_t'(lead_diff + wide_exp_t'(1));
       norm_exp = exp_t'(d_lead_exp) - exp_t'(UNIT_INDEX) +
           (ctl_r.d128 ? '0 : exp_t'(REM_SHIFT_D64));
       norm_frame = {8'h00, shift_out};
     end else begin
-      norm_count = ctl_r.d128 ? count_t'(DIV_DIGITS_D128) : count_t'(DIV_DIGITS_D64);
+      norm_count = ctl_r.d128 ? step_count_t'(DIV_DIGITS_D128) : step_count_t'(DIV_DIGITS_D64);
       norm_exp = exp_t'(lead_diff) -
           (ctl_r.d128 ? exp_t'(DIV_DIGITS_D128 - 1) : exp_t'(DIV_DIGITS_D64 - 1));
       norm_frame = {8'h00, shift_out};
@@ -415,7 +415,7 @@ module vdf_div
       else if (count_r == '0) state_nxt = ST_FINAL;
       else state_nxt = ST_ITER;
       ST_ROOT: state_nxt = ST_ITER;
-      ST_ITER: if (count_r == count_t'(1)) state_nxt = ST_FINAL;
+      ST_ITER: if (count_r == step_count_t'(1)) state_nxt = ST_FINAL;
       ST_FINAL: state_nxt = op_rem_r ? ST_REM_ROUND : ST_REQ;
       ST_REM_ROUND: state_nxt = ST_REQ;
       ST_REQ: if (i_grant) state_nxt = ST_IDLE;

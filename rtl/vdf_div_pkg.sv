@@ -12,7 +12,7 @@ package vdf_div_pkg;
   localparam int ESTIMATE_DIGITS = 5;
   localparam int ESTIMATE_W = 18;
   localparam int DIGIT_MAX = 9;
-  localparam int COUNT_W = 14;
+  localparam int STEP_COUNT_W = 14;
   localparam int WIDE_EXP_W = EXP_W + 2;
   localparam int COLUMN_W = 6;
 
@@ -26,7 +26,7 @@ package vdf_div_pkg;
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [WORK_W-1:0] work_t;
   typedef logic signed [ESTIMATE_W-1:0] estimate_t;
-  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [STEP_COUNT_W-1:0] step_count_t;
   typedef logic signed [WIDE_EXP_W-1:0] wide_exp_t;
   typedef logic [FRAME_DIGITS-1:0] pointer_t;
   typedef estimate_t [DIGIT_MAX-1:0] thresholds_t;

@@ -26,10 +26,10 @@ module vdf_mul
   localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
   localparam int DIFF_W = EXP_W + 2;
 
-  function automatic logic [COUNT_W-1:0] digit_count(coef_t coef);
-    logic [COUNT_W-1:0] count;
+  function automatic logic [DIGIT_COUNT_W-1:0] digit_count(coef_t coef);
+    logic [DIGIT_COUNT_W-1:0] count;
     count = '0;
-    for (int i = 0; i < DIGITS; i++) if (coef[4*i+:4] != 4'd0) count = COUNT_W'(i + 1);
+    for (int i = 0; i < DIGITS; i++) if (coef[4*i+:4] != 4'd0) count = DIGIT_COUNT_W'(i + 1);
     return count;
   endfunction
 
@@ -118,9 +118,9 @@ module vdf_mul
   end
 
   // exponents and alignment
-  logic [COUNT_W-1:0] a_count;
-  logic [COUNT_W-1:0] b_count;
-  logic [COUNT_W-1:0] c_count;
+  logic [DIGIT_COUNT_W-1:0] a_count;
+  logic [DIGIT_COUNT_W-1:0] b_count;
+  logic [DIGIT_COUNT_W-1:0] c_count;
   logic [LEAD_W-1:0] prod_count;
   logic [LEAD_W-1:0] hi_count;
   exp_t prod_exp;
@@ -129,11 +129,11 @@ module vdf_mul
   exp_t lo_exp;
   logic signed [DIFF_W-1:0] exp_diff;
   logic signed [DIFF_W-1:0] distance_full;
-  shift_t distance;
-  shift_t window_top;
-  shift_t max_shift;
-  shift_t shift_hi;
-  shift_t shift_lo;
+  align_shift_t distance;
+  align_shift_t window_top;
+  align_shift_t max_shift;
+  align_shift_t shift_hi;
+  align_shift_t shift_lo;
   logic prod_is_hi;
   logic eff_sub;
   logic hi_zero;
@@ -151,17 +151,17 @@ module vdf_mul
     exp_diff = DIFF_W'(prod_exp) - DIFF_W'(add_exp);
     prod_is_hi = exp_diff >= 0;
     distance_full = prod_is_hi ? exp_diff : -exp_diff;
-    distance = distance_full > DIFF_W'(DISTANCE_MAX) ? SHIFT_W'(DISTANCE_MAX) : SHIFT_W'(distance_full);
+    distance = distance_full > DIFF_W'(DISTANCE_MAX) ? ALIGN_SHIFT_W'(DISTANCE_MAX) : ALIGN_SHIFT_W'(distance_full);
     hi_exp = prod_is_hi ? prod_exp : add_exp;
     lo_exp = prod_is_hi ? add_exp : prod_exp;
 
     // larger term to window top
     eff_sub = fma && prod_sign != c.sign;
-    window_top = (ctl.d128 ? SHIFT_W'(WINDOW_DIGITS) : SHIFT_W'(HALF_DIGITS)) -
-        (eff_sub ? SHIFT_W'(0) : SHIFT_W'(1));
+    window_top = (ctl.d128 ? ALIGN_SHIFT_W'(WINDOW_DIGITS) : ALIGN_SHIFT_W'(HALF_DIGITS)) -
+        (eff_sub ? ALIGN_SHIFT_W'(0) : ALIGN_SHIFT_W'(1));
     hi_count = prod_is_hi ? prod_count : LEAD_W'(c_count);
     hi_zero = hi_count == '0;
-    max_shift = window_top - SHIFT_W'(hi_count);
+    max_shift = window_top - ALIGN_SHIFT_W'(hi_count);
     if (hi_zero) begin
       shift_hi = '0;
       shift_lo = '0;

@@ -21,8 +21,7 @@ package vdf_mul_pkg;
   localparam int WINDOW_W = WINDOW_DIGITS * 4;
   localparam int HALF_DIGITS = WINDOW_DIGITS / 2;
   localparam int HALF_W = HALF_DIGITS * 4;
-  localparam int SHIFT_W = 8;
-  localparam int COUNT_W = 6;
+  localparam int ALIGN_SHIFT_W = 8;
   localparam int LEAD_W = 7;
 
   typedef logic [MULTIPLE_W-1:0] multiple_t;
@@ -30,7 +29,7 @@ package vdf_mul_pkg;
   typedef logic [SUBTREE_DIGITS*4-1:0] subtree_b_t;
   typedef logic [SUBTREE_WIDE_W-1:0] subtree_wide_t;
   typedef logic [WINDOW_W-1:0] window_t;
-  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [ALIGN_SHIFT_W-1:0] align_shift_t;
 
   // pass kinds
   typedef enum logic [1:0] {
@@ -59,8 +58,8 @@ package vdf_mul_pkg;
     logic eff_sub;
     logic hi_sign;
     logic lo_sign;
-    shift_t shift_hi;
-    shift_t shift_lo;
+    align_shift_t shift_hi;
+    align_shift_t shift_lo;
     exp_t exp;
     exp_t pref_exp;
   } mul_op_t;

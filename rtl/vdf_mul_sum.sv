@@ -34,7 +34,7 @@ module vdf_mul_sum
     hi = i_op.prod_is_hi ? WINDOW_W'(i_prod) : WINDOW_W'(i_op.side_coef);
     lo = i_op.prod_is_hi ? WINDOW_W'(i_op.side_coef) : WINDOW_W'(i_prod);
     hi_shifted = hi << {i_op.shift_hi, 2'b00};
-    if (i_op.shift_lo >= SHIFT_W'(WINDOW_DIGITS)) begin
+    if (i_op.shift_lo >= ALIGN_SHIFT_W'(WINDOW_DIGITS)) begin
       lo_shifted   = '0;
       dropped_mask = '1;
     end else begin

@@ -36,8 +36,9 @@ package vdf_pkg;
   localparam int QMAX_D128 = 6111;
   localparam int QMIN_D128 = -6176;
 
-  // leading zero count of a coefficient, and the widest BCD field of the pipes
+  // leading zeros and significant digits of a coefficient, and the widest BCD field of the pipes
   localparam int LZ_W = 6;
+  localparam int DIGIT_COUNT_W = 6;
   localparam int BCD_WIDE_DIGITS = 2 * DIGITS + 2;
 
   // packed decimal register pair

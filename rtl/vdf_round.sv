@@ -28,36 +28,36 @@ module vdf_round
   localparam logic [BIN_W-1:0] BIN_TEN_33 = ten_power(DIGITS - 1);
   localparam logic [BIN_W-1:0] BIN_MAX_D128 = ten_power(DIGITS) - 1;
 
-  function automatic shift_t saturate(bexp_t value);
-    if (value > bexp_t'(SHIFT_SAT)) return shift_t'(SHIFT_SAT);
-    if (value < -bexp_t'(SHIFT_SAT + 1)) return shift_t'(-SHIFT_SAT - 1);
-    return shift_t'(value);
+  function automatic exp_shift_t saturate(bexp_t value);
+    if (value > bexp_t'(EXP_SHIFT_SAT)) return exp_shift_t'(EXP_SHIFT_SAT);
+    if (value < -bexp_t'(EXP_SHIFT_SAT + 1)) return exp_shift_t'(-EXP_SHIFT_SAT - 1);
+    return exp_shift_t'(value);
   endfunction
 
-  logic                     align_valid_r;
-  rnd_align_t               align_nxt;
-  rnd_align_t               align_r;
-  logic                     enc_valid_r;
-  rnd_enc_t                 enc_nxt;
-  rnd_enc_t                 enc_r;
-  logic                     out_valid_r;
-  res_t                     out_nxt;
-  res_t                     out_r;
+  logic                           align_valid_r;
+  rnd_align_t                     align_nxt;
+  rnd_align_t                     align_r;
+  logic                           enc_valid_r;
+  rnd_enc_t                       enc_nxt;
+  rnd_enc_t                       enc_r;
+  logic                           out_valid_r;
+  res_t                           out_nxt;
+  res_t                           out_r;
 
   // input class and format
-  logic                     is_nan;
-  logic                     is_inf;
-  logic                     is_finite;
-  logic                     is_zero_cls;
-  rcoef_t                   coef_in;
-  logic                     sticky_in;
-  logic       [COUNT_W-1:0] precision;
-  bexp_t                    exp_in;
-  bexp_t                    pref_in;
-  bexp_t                    qmin;
-  bexp_t                    qmax;
-  bexp_t                    bias;
-  bexp_t                    emax_biased;
+  logic                           is_nan;
+  logic                           is_inf;
+  logic                           is_finite;
+  logic                           is_zero_cls;
+  rcoef_t                         coef_in;
+  logic                           sticky_in;
+  logic       [DIGIT_COUNT_W-1:0] precision;
+  bexp_t                          exp_in;
+  bexp_t                          pref_in;
+  bexp_t                          qmin;
+  bexp_t                          qmax;
+  bexp_t                          bias;
+  bexp_t                          emax_biased;
 
   assign is_nan      = i_rnd.cls == CLS_QNAN || i_rnd.cls == CLS_SNAN;
   assign is_inf      = i_rnd.cls == CLS_INF;
@@ -65,7 +65,7 @@ module vdf_round
   assign is_zero_cls = i_rnd.cls == CLS_ZERO;
   assign coef_in     = is_zero_cls ? '0 : i_rnd.coef;
   assign sticky_in   = i_rnd.sticky && !is_zero_cls;
-  assign precision   = i_rnd.d128 ? COUNT_W'(DIGITS) : COUNT_W'(DIGITS_D64);
+  assign precision   = i_rnd.d128 ? DIGIT_COUNT_W'(DIGITS) : DIGIT_COUNT_W'(DIGITS_D64);
   assign exp_in      = bexp_t'(i_rnd.exp);
   assign pref_in     = bexp_t'(i_rnd.pref_exp);
   assign qmin        = i_rnd.d128 ? bexp_t'(QMIN_D128) : bexp_t'(QMIN_D64);
@@ -77,8 +77,8 @@ module vdf_round
   logic [RND_DIGITS-1:0] digit_nz;
   logic [RND_DIGITS:0] nz_below;
   logic [RND_DIGITS-1:0] nz_above;
-  logic [COUNT_W-1:0] lead_count;
-  logic [COUNT_W-1:0] trail_zeros;
+  logic [DIGIT_COUNT_W-1:0] lead_count;
+  logic [DIGIT_COUNT_W-1:0] trail_zeros;
   logic nonzero;
 
   for (genvar i = 0; i < RND_DIGITS; i++) begin : g_digit_nz
@@ -100,34 +100,34 @@ module vdf_round
     lead_count  = '0;
     trail_zeros = '0;
     for (int i = 0; i < RND_DIGITS; i++) begin
-      if (digit_nz[i] && !nz_above[i]) lead_count = lead_count | COUNT_W'(i + 1);
-      if (digit_nz[i] && !nz_below[i]) trail_zeros = trail_zeros | COUNT_W'(i);
+      if (digit_nz[i] && !nz_above[i]) lead_count = lead_count | DIGIT_COUNT_W'(i + 1);
+      if (digit_nz[i] && !nz_below[i]) trail_zeros = trail_zeros | DIGIT_COUNT_W'(i);
     end
   end
 
   assign nonzero = nz_below[RND_DIGITS] || sticky_in;
 
   // exponent choice
-  shift_t low_shift;
-  shift_t top_shift;
-  shift_t qmin_away;
-  shift_t qmax_away;
-  shift_t pref_away;
-  bexp_t  exp_biased;
-  bexp_t  low_biased;
-  bexp_t  top_biased;
-  bexp_t  pref_biased;
-  logic   exact_ok;
-  logic   pref_out;
-  shift_t lower_shift;
-  shift_t upper_shift;
-  bexp_t  lower_biased;
-  bexp_t  upper_biased;
-  shift_t shift;
-  bexp_t  result_biased;
+  exp_shift_t low_shift;
+  exp_shift_t top_shift;
+  exp_shift_t qmin_away;
+  exp_shift_t qmax_away;
+  exp_shift_t pref_away;
+  bexp_t exp_biased;
+  bexp_t low_biased;
+  bexp_t top_biased;
+  bexp_t pref_biased;
+  logic exact_ok;
+  logic pref_out;
+  exp_shift_t lower_shift;
+  exp_shift_t upper_shift;
+  bexp_t lower_biased;
+  bexp_t upper_biased;
+  exp_shift_t shift;
+  bexp_t result_biased;
 
-  assign low_shift = shift_t'(lead_count) - shift_t'(precision);
-  assign top_shift = shift_t'(trail_zeros);
+  assign low_shift = exp_shift_t'(lead_count) - exp_shift_t'(precision);
+  assign top_shift = exp_shift_t'(trail_zeros);
   assign qmin_away = saturate(qmin - exp_in);
   assign qmax_away = saturate(qmax - exp_in);
   assign pref_away = saturate(pref_in - exp_in);
@@ -193,9 +193,9 @@ module vdf_round
   bcd_t payload;
 
   always_comb begin
-    if (shift < -shift_t'(DIGITS)) align_sel = '0;
-    else if (shift > shift_t'(RND_DIGITS + 1)) align_sel = ALIGN_SEL_W'(ALIGN_DIGITS);
-    else align_sel = ALIGN_SEL_W'(shift + shift_t'(DIGITS));
+    if (shift < -exp_shift_t'(DIGITS)) align_sel = '0;
+    else if (shift > exp_shift_t'(RND_DIGITS + 1)) align_sel = ALIGN_SEL_W'(ALIGN_DIGITS);
+    else align_sel = ALIGN_SEL_W'(shift + exp_shift_t'(DIGITS));
   end
 
   assign window  = {coef_in, {(ALIGN_PAD * 4) {1'b0}}};

@@ -3,9 +3,8 @@ package vdf_round_pkg;
   import vdf_pkg::*;
 
   // alignment widths
-  localparam int SHIFT_W = 8;
-  localparam int SHIFT_SAT = 63;
-  localparam int COUNT_W = 6;
+  localparam int EXP_SHIFT_W = 8;
+  localparam int EXP_SHIFT_SAT = 63;
   localparam int ALIGN_PAD = DIGITS + 1;
   localparam int ALIGN_DIGITS = RND_DIGITS + ALIGN_PAD;
   localparam int ALIGN_SEL_W = 7;
@@ -22,7 +21,7 @@ package vdf_round_pkg;
   localparam int EBITS_D64 = 10;
   localparam int EBITS_D128 = 14;
 
-  typedef logic signed [SHIFT_W-1:0] shift_t;
+  typedef logic signed [EXP_SHIFT_W-1:0] exp_shift_t;
   typedef logic signed [BEXP_W-1:0] bexp_t;
   typedef logic [DIGITS*4-1:0] bcd_t;
 
