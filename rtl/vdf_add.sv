@@ -1,18 +1,18 @@
 module vdf_add
   import vdf_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_flush_valid,
-    input  tag_t       i_flush_tag,
-    input  logic       i_valid,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush_valid,
+    input  tag_t              i_flush_tag,
+    input  logic              i_valid,
     // source c and the raw images are not used in this pipe
     /* verilator lint_off UNUSEDSIGNAL */
-    input  upk_t       i_upk,
+    input  upk_t              i_upk,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       o_valid,
-    output rnd_t       o_rnd,
-    output logic [2:0] o_hold
+    output logic              o_valid,
+    output rnd_t              o_rnd,
+    output logic [HOLD_W-1:0] o_hold
 );
 
   localparam int SUM_DIGITS = RND_DIGITS;
@@ -686,10 +686,10 @@ module vdf_add
   logic s3_long;
   logic s4_valid_r;
   rnd_t s4_rnd_r;
-  logic [2:0] s4_hold_r;
+  logic [HOLD_W-1:0] s4_hold_r;
   logic out_valid_r;
   rnd_t out_rnd_r;
-  logic [2:0] out_hold_r;
+  logic [HOLD_W-1:0] out_hold_r;
 
   assign s3_long = s3_ctl_r.d128 && !s3_ctl_r.illegal;
 
@@ -734,7 +734,7 @@ module vdf_add
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_add_pipe);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> i_upk.ctl.hold <= 3'(HOLD_MAX));
+      i_valid |-> i_upk.ctl.hold <= HOLD_W'(HOLD_MAX));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r && s3_sticky_r && s3_arith_r |-> !sum_zero);

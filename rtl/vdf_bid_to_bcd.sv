@@ -12,7 +12,7 @@ module vdf_bid_to_bcd
 );
 
   localparam int SUM_W = $clog2(9 * BIN_W + 2);
-  localparam int HIGH_W = SUM_W - 5;
+  localparam int HIGH_W = SUM_W - LOW_TABLE_W;
 
   // table size check
   if (BIN_W > CONVERT_BIN_W || NUM_DIGITS > CONVERT_DIGITS || HIGH_W > HIGH_TABLE_W) begin : g_width_check
@@ -45,9 +45,9 @@ module vdf_bid_to_bcd
 
   // column sum halves from tables
   logic [NUM_DIGITS-1:0][HIGH_W-1:0] high_part;
-  logic [NUM_DIGITS-1:0][4:0] low_part;
-  logic [NUM_DIGITS-1:0][11:0] high_bcd;
-  logic [NUM_DIGITS-1:0][5:0] low_bcd;
+  logic [NUM_DIGITS-1:0][LOW_TABLE_W-1:0] low_part;
+  logic [NUM_DIGITS-1:0][HIGH_ENTRY_W-1:0] high_bcd;
+  logic [NUM_DIGITS-1:0][LOW_ENTRY_W-1:0] low_bcd;
   logic [NUM_DIGITS-1:0][5:0] position_sum;
   logic [NUM_DIGITS-1:0][1:0] position_tens;
   logic [NUM_DIGITS-1:0][3:0] position_units;
@@ -55,8 +55,8 @@ module vdf_bid_to_bcd
 
   always_comb begin
     for (int d = 0; d < NUM_DIGITS; d++) begin
-      high_part[d] = HIGH_W'(column_sum_r[d] >> 5);
-      low_part[d]  = column_sum_r[d][4:0];
+      high_part[d] = HIGH_W'(column_sum_r[d] >> LOW_TABLE_W);
+      low_part[d]  = column_sum_r[d][LOW_TABLE_W-1:0];
       high_bcd[d]  = HIGH_TABLE[high_part[d]];
       low_bcd[d]   = LOW_TABLE[low_part[d]];
     end

@@ -46,15 +46,15 @@ module vdf_cvt
 
   // packed source check
   coef_t                     packed_digits;
-  logic  [              3:0] packed_sign;
+  logic  [PACKED_SIGN_W-1:0] packed_sign;
   logic  [       DIGITS-1:0] digit_bad;
   logic                      packed_bad;
   logic                      packed_zero;
   logic  [PACKED_HIGH_W-1:0] packed_top;
 
   assign packed_top = i_upk.raw_b[PACKED_HIGH_W-1:0];
-  assign packed_digits = {packed_top, i_upk.raw_a[DATA_W-1:4]};
-  assign packed_sign = i_upk.raw_a[3:0];
+  assign packed_digits = {packed_top, i_upk.raw_a[DATA_W-1:PACKED_SIGN_W]};
+  assign packed_sign = i_upk.raw_a[PACKED_SIGN_W-1:0];
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_digit
     assign digit_bad[i] = packed_digits[4*i+:4] > 4'd9;

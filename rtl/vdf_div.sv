@@ -322,10 +322,10 @@ module vdf_div
   );
 
   // digit selection
-  logic   [3:0] magnitude;
-  logic         negative;
-  steer_t       steer;
-  logic         final_negative;
+  digit_t magnitude;
+  logic   negative;
+  steer_t steer;
+  logic   final_negative;
 
   vdf_div_select u_select (
       .i_residual_top  (residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
@@ -340,8 +340,8 @@ module vdf_div
   // residual step
   logic   [WORK_DIGITS-1:0] base_pointer;
   frame_t                   residual_nxt;
-  logic   [            3:0] step_top;
-  logic   [            2:0] step_carry;
+  digit_t                   step_top;
+  logic   [ TRANSFER_W-1:0] step_carry;
 
   assign base_pointer = op_sqrt_r ? WORK_DIGITS'(pointer_r >> 1) : '0;
 

@@ -2,17 +2,17 @@ module vdf_div_final
   import vdf_pkg::*;
   import vdf_div_pkg::*;
 (
-    input  frame_t       i_residual,
-    input  frame_t       i_divisor,
-    input  frame_t       i_twice,
-    input  logic   [3:0] i_twice_top,
-    input  logic   [2:0] i_twice_carry,
-    input  logic         i_negative,
-    input  logic         i_odd,
-    output logic         o_negative,
-    output logic         o_zero,
-    output logic         o_round_up,
-    output frame_t       o_remainder
+    input  frame_t                  i_residual,
+    input  frame_t                  i_divisor,
+    input  frame_t                  i_twice,
+    input  digit_t                  i_twice_top,
+    input  logic   [TRANSFER_W-1:0] i_twice_carry,
+    input  logic                    i_negative,
+    input  logic                    i_odd,
+    output logic                    o_negative,
+    output logic                    o_zero,
+    output logic                    o_round_up,
+    output frame_t                  o_remainder
 );
 
   // carry-free residual sign and zero
@@ -25,7 +25,7 @@ module vdf_div_final
 
   always_comb begin
     if (i_twice_carry != '0) begin
-      twice_negative = i_twice_carry[2];
+      twice_negative = i_twice_carry[TRANSFER_W-1];
       twice_zero = 1'b0;
     end else begin
       twice_negative = signed_digits_negative({i_twice_top, i_twice});
@@ -37,10 +37,10 @@ module vdf_div_final
   assign o_round_up = !twice_zero && !twice_negative || twice_zero && i_odd;
 
   // remainder result, carry free
-  logic              negate;
-  logic              add;
-  frame_t            chosen;
-  logic signed [2:0] transfer[FRAME_DIGITS+1];
+  logic      negate;
+  logic      add;
+  frame_t    chosen;
+  transfer_t transfer[FRAME_DIGITS+1];
 
   assign negate = o_round_up;
   assign add = o_round_up ^ i_negative;

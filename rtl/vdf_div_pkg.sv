@@ -15,6 +15,7 @@ package vdf_div_pkg;
   localparam int STEP_COUNT_W = 14;
   localparam int WIDE_EXP_W = EXP_W + 2;
   localparam int COLUMN_W = 6;
+  localparam int TRANSFER_W = 3;
 
   // iterations and shifts by format
   localparam int DIV_DIGITS_D64 = DIGITS_D64 + 2;
@@ -31,21 +32,22 @@ package vdf_div_pkg;
   typedef logic [FRAME_DIGITS-1:0] pointer_t;
   typedef estimate_t [DIGIT_MAX-1:0] thresholds_t;
 
-  // signed-digit column
+  // signed-digit column and its transfer to the next
   typedef logic signed [COLUMN_W-1:0] column_t;
+  typedef logic signed [TRANSFER_W-1:0] transfer_t;
 
   // digit multiples and square
   typedef struct packed {
-    logic five_subtract;
-    logic five_add;
-    logic ten_subtract;
-    logic ten_add;
-    logic one_subtract;
-    logic one_add;
-    logic two_subtract;
-    logic two_add;
-    logic [3:0] square_tens;
-    logic [3:0] square_ones;
+    logic   five_subtract;
+    logic   five_add;
+    logic   ten_subtract;
+    logic   ten_add;
+    logic   one_subtract;
+    logic   one_add;
+    logic   two_subtract;
+    logic   two_add;
+    digit_t square_tens;
+    digit_t square_ones;
   } steer_t;
 
   typedef enum logic [2:0] {
@@ -123,7 +125,7 @@ package vdf_div_pkg;
   endfunction
 
   // column transfer in -2..2
-  function automatic logic signed [2:0] column_transfer(column_t sum);
+  function automatic transfer_t column_transfer(column_t sum);
     if (sum >= 6'sd15) return 3'sd2;
     if (sum >= 6'sd5) return 3'sd1;
     if (sum >= -6'sd4) return 3'sd0;
@@ -132,7 +134,7 @@ package vdf_div_pkg;
   endfunction
 
   // column digit in -7..7
-  function automatic logic [3:0] column_digit(column_t sum, logic signed [2:0] carry);
+  function automatic digit_t column_digit(column_t sum, transfer_t carry);
     return 4'(sum - 6'sd10 * 6'(column_transfer(sum)) + 6'(carry));
   endfunction
 

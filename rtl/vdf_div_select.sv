@@ -1,11 +1,12 @@
 module vdf_div_select
+  import vdf_pkg::*;
   import vdf_div_pkg::*;
 (
     input  logic        [ESTIMATE_DIGITS*4-1:0] i_residual_top,
     input  thresholds_t                         i_thresholds,
     input  logic                                i_final,
     input  logic                                i_final_negative,
-    output logic        [                  3:0] o_magnitude,
+    output digit_t                              o_magnitude,
     output logic                                o_negative,
     output steer_t                              o_steer
 );

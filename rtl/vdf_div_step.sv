@@ -1,4 +1,5 @@
 module vdf_div_step
+  import vdf_pkg::*;
   import vdf_div_pkg::*;
 (
     input  frame_t                   i_residual,
@@ -6,8 +7,8 @@ module vdf_div_step
     input  logic   [WORK_DIGITS-1:0] i_pointer,
     input  steer_t                   i_steer,
     output frame_t                   o_residual,
-    output logic   [            3:0] o_top,
-    output logic   [            2:0] o_carry
+    output digit_t                   o_top,
+    output logic   [ TRANSFER_W-1:0] o_carry
 );
 
   localparam int SUM_W = $bits(column_t);
@@ -72,8 +73,8 @@ module vdf_div_step
 
   // signed-digit column sums
   column_t sum[WORK_DIGITS];
-  logic signed [2:0] transfer[WORK_DIGITS+1];
-  logic [3:0] digit_out[WORK_DIGITS];
+  transfer_t transfer[WORK_DIGITS+1];
+  digit_t digit_out[WORK_DIGITS];
 
   assign transfer[0] = '0;
 

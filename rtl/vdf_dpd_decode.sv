@@ -1,7 +1,9 @@
-module vdf_dpd_decode (
-    input  logic [ 9:0] i_declet,
-    output logic [11:0] o_digits,
-    output logic        o_noncanon
+module vdf_dpd_decode
+  import vdf_pkg::*;
+(
+    input  logic [       DECLET_W-1:0] i_declet,
+    output logic [4*DECLET_DIGITS-1:0] o_digits,
+    output logic                       o_noncanon
 );
 
   logic p, q, r, s, t, u, v, w, x, y;

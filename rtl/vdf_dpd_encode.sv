@@ -1,12 +1,14 @@
-module vdf_dpd_encode (
-    input  logic [11:0] i_bcd,
-    output logic [ 9:0] o_declet
+module vdf_dpd_encode
+  import vdf_pkg::*;
+(
+    input logic [4*DECLET_DIGITS-1:0] i_bcd,
+    output logic [DECLET_W-1:0] o_declet
 );
 
-  logic [3:0] hundreds;
-  logic [3:0] tens;
-  logic [3:0] ones;
-  logic [2:0] big_digits;
+  digit_t hundreds;
+  digit_t tens;
+  digit_t ones;
+  logic [DECLET_DIGITS-1:0] big_digits;
 
   assign hundreds   = i_bcd[11:8];
   assign tens       = i_bcd[7:4];

@@ -1,15 +1,15 @@
 module vdf_hold
   import vdf_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_flush_valid,
-    input  tag_t       i_flush_tag,
-    input  logic       i_valid,
-    input  rnd_t       i_rnd,
-    input  logic [2:0] i_hold,
-    output logic       o_valid,
-    output rnd_t       o_rnd
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush_valid,
+    input  tag_t              i_flush_tag,
+    input  logic              i_valid,
+    input  rnd_t              i_rnd,
+    input  logic [HOLD_W-1:0] i_hold,
+    output logic              o_valid,
+    output rnd_t              o_rnd
 );
 
   // slots by exit distance
@@ -26,7 +26,7 @@ module vdf_hold
       slot_valid_r <= '0;
     end else begin
       for (int k = 0; k < HOLD_MAX; k++) begin
-        if (i_valid && !arrive_flushed && i_hold == 3'(k + 1)) begin
+        if (i_valid && !arrive_flushed && i_hold == HOLD_W'(k + 1)) begin
           slot_valid_r[k] <= 1'b1;
         end else if (k + 1 < HOLD_MAX) begin
           slot_valid_r[k] <= slot_valid_r[k+1] &&
@@ -40,25 +40,25 @@ module vdf_hold
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < HOLD_MAX; k++) begin
-      if (i_valid && i_hold == 3'(k + 1)) slot_rnd_r[k] <= i_rnd;
+      if (i_valid && i_hold == HOLD_W'(k + 1)) slot_rnd_r[k] <= i_rnd;
       else if (k + 1 < HOLD_MAX) slot_rnd_r[k] <= slot_rnd_r[k+1];
     end
   end
 
   // zero hold bypass
-  assign o_valid = (i_valid && i_hold == 3'd0) || slot_valid_r[0];
-  assign o_rnd   = (i_valid && i_hold == 3'd0) ? i_rnd : slot_rnd_r[0];
+  assign o_valid = (i_valid && i_hold == '0) || slot_valid_r[0];
+  assign o_rnd   = (i_valid && i_hold == '0) ? i_rnd : slot_rnd_r[0];
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_hold <= 3'(HOLD_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_hold <= HOLD_W'(HOLD_MAX));
 
   // arrivals never meet waiting records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_hold == 3'd0 |-> !slot_valid_r[0]);
+      i_valid && i_hold == '0 |-> !slot_valid_r[0]);
 
   for (genvar k = 0; k + 1 < HOLD_MAX; k++) begin : g_no_collision
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid && i_hold == 3'(k + 1) |-> !slot_valid_r[k+1]);
+        i_valid && i_hold == HOLD_W'(k + 1) |-> !slot_valid_r[k+1]);
   end
 `endif
 

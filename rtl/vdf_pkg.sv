@@ -44,6 +44,40 @@ package vdf_pkg;
   // packed decimal register pair
   localparam int PACKED_LOW_DIGITS = 31;
   localparam int PACKED_HIGH_DIGITS = DIGITS - PACKED_LOW_DIGITS;
+  localparam int PACKED_SIGN_W = 4;
+
+  // interchange encodings, from the low end: coefficient continuation, exponent continuation,
+  // combination field and sign
+  localparam int COMBINATION_W = 5;
+  localparam int EXP_CONTINUATION_W_D64 = 8;
+  localparam int EXP_CONTINUATION_W_D128 = 12;
+  localparam int COEF_CONTINUATION_W_D64 = 50;
+  localparam int COEF_CONTINUATION_W_D128 = 110;
+  localparam int COMBINATION_LSB_D64 = COEF_CONTINUATION_W_D64 + EXP_CONTINUATION_W_D64;
+  localparam int COMBINATION_LSB_D128 = COEF_CONTINUATION_W_D128 + EXP_CONTINUATION_W_D128;
+  localparam int SIGN_BIT_D64 = COMBINATION_LSB_D64 + COMBINATION_W;
+  localparam int SIGN_BIT_D128 = COMBINATION_LSB_D128 + COMBINATION_W;
+  localparam int ENCODING_W_D64 = SIGN_BIT_D64 + 1;
+
+  // a NaN signals when the top bit of its exponent continuation is set
+  localparam int SIGNALING_BIT_D64 = COMBINATION_LSB_D64 - 1;
+  localparam int SIGNALING_BIT_D128 = COMBINATION_LSB_D128 - 1;
+
+  // The BID biased exponent sits right below the sign in the small form and below two ones in the
+  // large form, above a coefficient field of the width given.
+  localparam int BIASED_EXP_W_D64 = EXP_CONTINUATION_W_D64 + 2;
+  localparam int BIASED_EXP_W_D128 = EXP_CONTINUATION_W_D128 + 2;
+  localparam int BID_SMALL_W_D64 = COEF_CONTINUATION_W_D64 + 3;
+  localparam int BID_SMALL_W_D128 = COEF_CONTINUATION_W_D128 + 3;
+  localparam int BID_LARGE_W_D64 = COEF_CONTINUATION_W_D64 + 1;
+  localparam int BID_LARGE_W_D128 = COEF_CONTINUATION_W_D128 + 1;
+  localparam int BID_COEF_W_D64 = BID_SMALL_W_D64 + 1;
+
+  // DPD declets
+  localparam int DECLET_W = 10;
+  localparam int DECLET_DIGITS = 3;
+  localparam int DECLETS_D64 = (DIGITS_D64 - 1) / DECLET_DIGITS;
+  localparam int DECLETS_D128 = (DIGITS - 1) / DECLET_DIGITS;
 
   // latencies in cycles
   localparam int ISSUE_LAT = 1;
@@ -67,6 +101,9 @@ package vdf_pkg;
 
   // BID converter source select
   localparam int BID_SEL_W = 2;
+
+  // exit distance of the holding line
+  localparam int HOLD_W = 3;
 
   // multiplier array and borrowed passes
   localparam int MUL_B_DIGITS = 17;
@@ -97,7 +134,14 @@ package vdf_pkg;
   typedef logic [LZ_W-1:0] lz_t;
   typedef logic [BCD_WIDE_DIGITS*4-1:0] bcd_wide_t;
 
+  typedef logic [3:0] digit_t;
+
   localparam lz_t LZ_ZERO = LZ_W'(DIGITS);
+
+  // combination field codes, and the top two bits of the large form
+  localparam logic [COMBINATION_W-1:0] COMBINATION_NAN = 5'b11111;
+  localparam logic [COMBINATION_W-1:0] COMBINATION_INF = 5'b11110;
+  localparam logic [1:0] COMBINATION_LARGE = 2'b11;
 
   typedef enum logic [OPC_W-1:0] {
     OP_ADD = 6'h00,
@@ -223,7 +267,7 @@ package vdf_pkg;
     logic dst_en;
     reg_t dst;
     int_t imm;
-    logic [2:0] hold;
+    logic [HOLD_W-1:0] hold;
     logic illegal;
   } ctl_t;
 

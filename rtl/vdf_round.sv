@@ -263,12 +263,12 @@ module vdf_round
   end
 
   // rounding direction
-  logic       wide;
-  logic       finite;
-  logic [3:0] round_digit;
-  logic       dropped;
-  logic       round_up;
-  logic       increment;
+  logic   wide;
+  logic   finite;
+  digit_t round_digit;
+  logic   dropped;
+  logic   round_up;
+  logic   increment;
 
   assign wide        = align_r.ctl.d128;
   assign finite      = !align_r.nan && !align_r.infinite;
@@ -298,8 +298,8 @@ module vdf_round
   assign carry[0] = increment;
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_increment
-    logic [3:0] digit;
-    logic       nine;
+    digit_t digit;
+    logic   nine;
     assign digit = align_r.kept[4*i+:4];
     assign nine = digit == 4'd9;
     assign carry[i+1] = carry[i] && nine;
@@ -391,10 +391,10 @@ module vdf_round
 
   // result coefficient and exponent
   bcd_t coef_out;
-  logic [EBITS_D128-1:0] exp_out;
-  logic [3:0] lead_digit;
+  logic [BIASED_EXP_W_D128-1:0] exp_out;
+  digit_t lead_digit;
   logic [1:0] exp_lead;
-  logic [4:0] combination;
+  logic [COMBINATION_W-1:0] combination;
 
   always_comb begin
     if (out_inf || invalid) coef_out = '0;
@@ -402,10 +402,10 @@ module vdf_round
     else coef_out = rounded;
   end
 
-  assign exp_out = EBITS_D128'(out_largest ? emax_r : rounded_biased);
+  assign exp_out = BIASED_EXP_W_D128'(out_largest ? emax_r : rounded_biased);
   assign lead_digit = wide ? coef_out[4*(DIGITS-1)+:4] : coef_out[4*(DIGITS_D64-1)+:4];
-  assign exp_lead = wide ? exp_out[EBITS_D128-1-:2] : exp_out[EBITS_D64-1-:2];
-  assign combination = lead_digit[3] ? {2'b11, exp_lead, lead_digit[0]} :
+  assign exp_lead = wide ? exp_out[BIASED_EXP_W_D128-1-:2] : exp_out[BIASED_EXP_W_D64-1-:2];
+  assign combination = lead_digit[3] ? {COMBINATION_LARGE, exp_lead, lead_digit[0]} :
                                        {exp_lead, lead_digit[2:0]};
 
   // DPD encoding
@@ -415,7 +415,7 @@ module vdf_round
 
   for (genvar i = 0; i < DECLETS_D128; i++) begin : g_declet
     vdf_dpd_encode u_dpd_encode (
-        .i_bcd   (coef_out[12*i+:12]),
+        .i_bcd   (coef_out[4*DECLET_DIGITS*i+:4*DECLET_DIGITS]),
         .o_declet(declet[i])
     );
     assign trailing[DECLET_W*i+:DECLET_W] = declet[i];
@@ -423,18 +423,35 @@ module vdf_round
 
   always_comb begin
     if (wide) begin
-      if (out_nan) dpd_data = {out_sign, 5'b11111, out_snan, 11'b0, trailing};
-      else if (out_inf) dpd_data = {out_sign, 5'b11110, 122'b0};
-      else dpd_data = {out_sign, combination, exp_out[EBITS_D128-3:0], trailing};
+      if (out_nan) begin
+        dpd_data = {
+          out_sign, COMBINATION_NAN, out_snan, {(EXP_CONTINUATION_W_D128 - 1) {1'b0}}, trailing
+        };
+      end else if (out_inf) begin
+        dpd_data = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D128{1'b0}}};
+      end else begin
+        dpd_data = {out_sign, combination, exp_out[EXP_CONTINUATION_W_D128-1:0], trailing};
+      end
     end else begin
       dpd_data = '0;
-      if (out_nan)
-        dpd_data[63:0] = {out_sign, 5'b11111, out_snan, 7'b0, trailing[DECLETS_D64*DECLET_W-1:0]};
-      else if (out_inf) dpd_data[63:0] = {out_sign, 5'b11110, 58'b0};
-      else
-        dpd_data[63:0] = {
-          out_sign, combination, exp_out[EBITS_D64-3:0], trailing[DECLETS_D64*DECLET_W-1:0]
+      if (out_nan) begin
+        dpd_data[ENCODING_W_D64-1:0] = {
+          out_sign,
+          COMBINATION_NAN,
+          out_snan,
+          {(EXP_CONTINUATION_W_D64 - 1) {1'b0}},
+          trailing[COEF_CONTINUATION_W_D64-1:0]
         };
+      end else if (out_inf) begin
+        dpd_data[ENCODING_W_D64-1:0] = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D64{1'b0}}};
+      end else begin
+        dpd_data[ENCODING_W_D64-1:0] = {
+          out_sign,
+          combination,
+          exp_out[EXP_CONTINUATION_W_D64-1:0],
+          trailing[COEF_CONTINUATION_W_D64-1:0]
+        };
+      end
     end
   end
 
@@ -481,16 +498,30 @@ module vdf_round
   // The decimal128 coefficient field is left zero here and ORed in by the last stage.
   always_comb begin
     if (wide) begin
-      if (out_nan) bid_data = {out_sign, 5'b11111, out_snan, 121'b0};
-      else if (out_inf) bid_data = {out_sign, 5'b11110, 122'b0};
-      else bid_data = {out_sign, exp_out[EBITS_D128-1:0], {BIN_W{1'b0}}};
+      if (out_nan) bid_data = {out_sign, COMBINATION_NAN, out_snan, {SIGNALING_BIT_D128{1'b0}}};
+      else if (out_inf) bid_data = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D128{1'b0}}};
+      else bid_data = {out_sign, exp_out[BIASED_EXP_W_D128-1:0], {BIN_W{1'b0}}};
     end else begin
       bid_data = '0;
-      if (out_nan) bid_data[63:0] = {out_sign, 5'b11111, out_snan, 7'b0, coef_d64[49:0]};
-      else if (out_inf) bid_data[63:0] = {out_sign, 5'b11110, 58'b0};
-      else if (coef_d64[BIN_LOW_W-1])
-        bid_data[63:0] = {out_sign, 2'b11, exp_out[EBITS_D64-1:0], coef_d64[50:0]};
-      else bid_data[63:0] = {out_sign, exp_out[EBITS_D64-1:0], coef_d64[52:0]};
+      if (out_nan) begin
+        bid_data[ENCODING_W_D64-1:0] = {
+          out_sign,
+          COMBINATION_NAN,
+          out_snan,
+          {(EXP_CONTINUATION_W_D64 - 1) {1'b0}},
+          coef_d64[COEF_CONTINUATION_W_D64-1:0]
+        };
+      end else if (out_inf) begin
+        bid_data[ENCODING_W_D64-1:0] = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D64{1'b0}}};
+      end else if (coef_d64[BIN_LOW_W-1]) begin
+        bid_data[ENCODING_W_D64-1:0] = {
+          out_sign, COMBINATION_LARGE, exp_out[BIASED_EXP_W_D64-1:0], coef_d64[BID_LARGE_W_D64-1:0]
+        };
+      end else begin
+        bid_data[ENCODING_W_D64-1:0] = {
+          out_sign, exp_out[BIASED_EXP_W_D64-1:0], coef_d64[BID_SMALL_W_D64-1:0]
+        };
+      end
     end
   end
 

@@ -27,8 +27,8 @@ module vdf_round_int
   localparam int_t UNSIGNED_INVALID = '0;
   localparam int_t SIGNED_INVALID = {1'b1, {(INT_W - 1) {1'b0}}};
 
-  localparam logic [3:0] SIGN_PLUS = 4'hc;
-  localparam logic [3:0] SIGN_MINUS = 4'hd;
+  localparam logic [PACKED_SIGN_W-1:0] SIGN_PLUS = 4'hc;
+  localparam logic [PACKED_SIGN_W-1:0] SIGN_MINUS = 4'hd;
 
   // range of the rounded magnitude
   bcd_t limit;

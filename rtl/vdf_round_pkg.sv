@@ -10,16 +10,11 @@ package vdf_round_pkg;
   localparam int ALIGN_SEL_W = 7;
   localparam int BEXP_W = EXP_W + 2;
 
-  // encoding widths
-  localparam int DECLETS_D64 = (DIGITS_D64 - 1) / 3;
-  localparam int DECLETS_D128 = (DIGITS - 1) / 3;
-  localparam int DECLET_W = 10;
+  // binary coefficient of the BID encoder, whose low digits give the decimal64 coefficient
   localparam int BIN_LOW_DIGITS = DIGITS_D64;
-  localparam int BIN_LOW_W = 54;
+  localparam int BIN_LOW_W = BID_COEF_W_D64;
   localparam int BIN_HIGH_W = 60;
   localparam int BIN_W = BID_COEF_W_D128;
-  localparam int EBITS_D64 = 10;
-  localparam int EBITS_D128 = 14;
 
   typedef logic signed [EXP_SHIFT_W-1:0] exp_shift_t;
   typedef logic signed [BEXP_W-1:0] bexp_t;
@@ -76,7 +71,7 @@ package vdf_round_pkg;
     logic tiny;
     logic invalid;
     bcd_t kept;
-    logic [3:0] round_digit;
+    digit_t round_digit;
     logic sticky;
     bexp_t bexp;
     logic int_unsigned;

@@ -65,86 +65,86 @@ module vdf_top
 );
 
   // issue and allocation
-  logic                    op_ready;
-  logic                    alloc_valid;
-  tag_t                    alloc_tag;
-  logic                    alloc_dst_en;
-  reg_t                    alloc_dst;
-  kind_e                   alloc_kind;
-  logic                    cb_room;
-  cb_idx_t                 cb_tail;
-  logic                    cb_empty;
-  logic                    cb_status_busy;
-  int_t                    status;
-  flags_t                  trap_enables;
+  logic                      op_ready;
+  logic                      alloc_valid;
+  tag_t                      alloc_tag;
+  logic                      alloc_dst_en;
+  reg_t                      alloc_dst;
+  kind_e                     alloc_kind;
+  logic                      cb_room;
+  cb_idx_t                   cb_tail;
+  logic                      cb_empty;
+  logic                      cb_status_busy;
+  int_t                      status;
+  flags_t                    trap_enables;
 
   // operand select
-  reg_t      [NUM_SRC-1:0] src_reg;
-  tag_t                    src_tag;
-  data_t     [NUM_SRC-1:0] rf_data;
-  sb_t       [NUM_SRC-1:0] cb_sb;
-  sb_t       [NUM_SRC-1:0] lsq_sb;
+  reg_t      [  NUM_SRC-1:0] src_reg;
+  tag_t                      src_tag;
+  data_t     [  NUM_SRC-1:0] rf_data;
+  sb_t       [  NUM_SRC-1:0] cb_sb;
+  sb_t       [  NUM_SRC-1:0] lsq_sb;
 
   // issue to unpack
-  logic                    iss_valid;
-  ctl_t                    iss_ctl;
-  data_t     [NUM_SRC-1:0] iss_opnd;
-  logic                    iss_bid_en;
-  logic      [        1:0] iss_bid_sel;
+  logic                      iss_valid;
+  ctl_t                      iss_ctl;
+  data_t     [  NUM_SRC-1:0] iss_opnd;
+  logic                      iss_bid_en;
+  logic      [BID_SEL_W-1:0] iss_bid_sel;
 
   // unpack to pipes
-  logic                    upk_valid;
-  upk_t                    upk;
-  logic                    add_valid;
+  logic                      upk_valid;
+  upk_t                      upk;
+  logic                      add_valid;
 
   // pipes, holding line and round
-  logic                    mul_valid;
-  logic                    div_valid;
-  logic                    elem_valid;
-  logic                    cvt_valid;
-  logic                    add_out_valid;
-  rnd_t                    add_out;
-  logic      [        2:0] add_out_hold;
-  logic                    hold_out_valid;
-  rnd_t                    hold_out;
-  logic                    mul_out_valid;
-  rnd_t                    mul_out;
-  logic                    cvt_out_valid;
-  rnd_t                    cvt_out;
-  logic                    div_out_valid;
-  rnd_t                    div_out;
-  logic                    elem_out_valid;
-  rnd_t                    elem_out;
-  logic                    rnd_valid;
-  rnd_t                    rnd_in;
-  logic                    res_valid;
-  res_t                    res;
+  logic                      mul_valid;
+  logic                      div_valid;
+  logic                      elem_valid;
+  logic                      cvt_valid;
+  logic                      add_out_valid;
+  rnd_t                      add_out;
+  logic      [   HOLD_W-1:0] add_out_hold;
+  logic                      hold_out_valid;
+  rnd_t                      hold_out;
+  logic                      mul_out_valid;
+  rnd_t                      mul_out;
+  logic                      cvt_out_valid;
+  rnd_t                      cvt_out;
+  logic                      div_out_valid;
+  rnd_t                      div_out;
+  logic                      elem_out_valid;
+  rnd_t                      elem_out;
+  logic                      rnd_valid;
+  rnd_t                      rnd_in;
+  logic                      res_valid;
+  res_t                      res;
 
   // memory side
-  logic                    mem_ready;
-  logic                    st_valid;
-  logic                    ldc_valid;
-  lsq_head_t [NUM_CMT-1:0] lsq_head;
-  logic      [NUM_CMT-1:0] lsq_commit;
-  data_t     [NUM_CMT-1:0] lsq_store_data;
+  logic                      mem_ready;
+  logic                      st_valid;
+  logic                      ldc_valid;
+  lsq_head_t [  NUM_CMT-1:0] lsq_head;
+  logic      [  NUM_CMT-1:0] lsq_commit;
+  data_t     [  NUM_CMT-1:0] lsq_store_data;
 
   // commit side
-  logic                    trap_valid;
+  logic                      trap_valid;
 
   // late results and borrowed passes
-  logic                    div_req;
-  logic                    div_req_d128;
-  logic                    div_grant;
-  logic                    elem_announce;
-  logic                    elem_req;
-  logic                    elem_req_d128;
-  logic                    elem_grant;
-  logic                    borrow_req;
-  logic                    borrow_grant;
-  logic                    pass_in_valid;
-  pass_t                   pass_in;
-  logic                    pass_out_valid;
-  prod_t                   pass_out;
+  logic                      div_req;
+  logic                      div_req_d128;
+  logic                      div_grant;
+  logic                      elem_announce;
+  logic                      elem_req;
+  logic                      elem_req_d128;
+  logic                      elem_grant;
+  logic                      borrow_req;
+  logic                      borrow_grant;
+  logic                      pass_in_valid;
+  pass_t                     pass_in;
+  logic                      pass_out_valid;
+  prod_t                     pass_out;
 
   vdf_issue u_issue (
       .i_clk           (i_clk),

@@ -1,17 +1,17 @@
 module vdf_unpack
   import vdf_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_flush_valid,
-    input  tag_t                i_flush_tag,
-    input  logic                i_valid,
-    input  ctl_t                i_ctl,
-    input  data_t [NUM_SRC-1:0] i_opnd,
-    input  logic                i_bid_en,
-    input  logic  [        1:0] i_bid_sel,
-    output logic                o_valid,
-    output upk_t                o_upk
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_flush_valid,
+    input  tag_t                  i_flush_tag,
+    input  logic                  i_valid,
+    input  ctl_t                  i_ctl,
+    input  data_t [  NUM_SRC-1:0] i_opnd,
+    input  logic                  i_bid_en,
+    input  logic  [BID_SEL_W-1:0] i_bid_sel,
+    output logic                  o_valid,
+    output upk_t                  o_upk
 );
 
   function automatic logic integer_op(opcode_e op);
@@ -137,7 +137,7 @@ module vdf_unpack
     out_reads   = out_ctl_r.illegal ? '0 : op_sources(out_ctl_r.op);
     for (int k = 0; k < NUM_SRC; k++) begin
       s1_from_held[k] = s1_ctl_r.src_d128 && s1_ctl_r.src_bid && !s1_integer && s1_reads[k]
-          && !(converted_r && converted_sel_r == 2'(k));
+          && !(converted_r && converted_sel_r == BID_SEL_W'(k));
     end
   end
 
@@ -159,7 +159,7 @@ module vdf_unpack
 
   a_integer_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && in_integer |-> i_bid_en && i_bid_sel == 2'd0);
+    i_valid && in_integer |-> i_bid_en && i_bid_sel == '0);
 
   a_last_source_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

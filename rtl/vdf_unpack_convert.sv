@@ -13,14 +13,14 @@ module vdf_unpack_convert
     output coef_t   [  NUM_SRC-1:0] o_coef
 );
 
-  function automatic logic [BID_COEF_W_D128-1:0] bid128_binary(logic [4:0] combination,
-                                                               logic [112:0] low);
-    if (combination == 5'b11111) return BID_COEF_W_D128'(low[109:0]);
+  function automatic logic [BID_COEF_W_D128-1:0] bid128_binary(
+      logic [COMBINATION_W-1:0] combination, logic [BID_SMALL_W_D128-1:0] low);
+    if (combination == COMBINATION_NAN) return BID_COEF_W_D128'(low[COEF_CONTINUATION_W_D128-1:0]);
     else return low;
   endfunction
 
   // source select
-  logic [                4:0] combination;
+  logic [  COMBINATION_W-1:0] combination;
   logic [BID_COEF_W_D128-1:0] low;
   logic                       integer_op;
   logic                       negative;
@@ -29,9 +29,21 @@ module vdf_unpack_convert
 
   always_comb begin
     case (i_bid_sel)
-      2'd1:    {combination, low} = {i_opnd[1][126:122], i_opnd[1][112:0]};
-      2'd2:    {combination, low} = {i_opnd[2][126:122], i_opnd[2][112:0]};
-      default: {combination, low} = {i_opnd[0][126:122], i_opnd[0][112:0]};
+      BID_SEL_W'(1): begin
+        {combination, low} = {
+          i_opnd[1][COMBINATION_LSB_D128+:COMBINATION_W], i_opnd[1][BID_SMALL_W_D128-1:0]
+        };
+      end
+      BID_SEL_W'(2): begin
+        {combination, low} = {
+          i_opnd[2][COMBINATION_LSB_D128+:COMBINATION_W], i_opnd[2][BID_SMALL_W_D128-1:0]
+        };
+      end
+      default: begin
+        {combination, low} = {
+          i_opnd[0][COMBINATION_LSB_D128+:COMBINATION_W], i_opnd[0][BID_SMALL_W_D128-1:0]
+        };
+      end
     endcase
     integer_op = i_op == OP_CVT_FROM_S64 || i_op == OP_CVT_FROM_U64;
     negative = i_op == OP_CVT_FROM_S64 && i_imm[INT_W-1];

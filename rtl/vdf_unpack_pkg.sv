@@ -6,12 +6,16 @@ package vdf_unpack_pkg;
   localparam int CONVERT_BIN_W = BID_COEF_W_D128;
   localparam int CONVERT_DIGITS = DIGITS;
 
-  // high part table width
+  // A column sum is split into a high and a low part, which the tables turn into three BCD
+  // digits and into a units digit with a tens count of 0 to 3.
   localparam int HIGH_TABLE_W = 5;
+  localparam int LOW_TABLE_W = 5;
+  localparam int HIGH_ENTRY_W = 12;
+  localparam int LOW_ENTRY_W = 6;
 
   typedef logic [CONVERT_BIN_W-1:0][4*CONVERT_DIGITS-1:0] weight_t;
-  typedef logic [2**HIGH_TABLE_W-1:0][11:0] high_table_t;
-  typedef logic [31:0][5:0] low_table_t;
+  typedef logic [2**HIGH_TABLE_W-1:0][HIGH_ENTRY_W-1:0] high_table_t;
+  typedef logic [2**LOW_TABLE_W-1:0][LOW_ENTRY_W-1:0] low_table_t;
 
   // BCD digits of 2^k
   function automatic weight_t pow2_weights();
@@ -37,14 +41,18 @@ package vdf_unpack_pkg;
   function automatic high_table_t high_digits();
     high_table_t table_value;
     for (int v = 0; v < 2 ** HIGH_TABLE_W; v++) begin
-      table_value[v] = {4'((32 * v) / 100), 4'((32 * v) / 10 % 10), 4'(32 * v % 10)};
+      table_value[v] = {
+        4'((2 ** LOW_TABLE_W * v) / 100),
+        4'((2 ** LOW_TABLE_W * v) / 10 % 10),
+        4'(2 ** LOW_TABLE_W * v % 10)
+      };
     end
     return table_value;
   endfunction
 
   function automatic low_table_t low_digits();
     low_table_t table_value;
-    for (int v = 0; v < 32; v++) begin
+    for (int v = 0; v < 2 ** LOW_TABLE_W; v++) begin
       table_value[v] = {2'(v / 10), 4'(v % 10)};
     end
     return table_value;
