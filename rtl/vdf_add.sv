@@ -22,59 +22,12 @@ module vdf_add
   localparam int DIST_W = 7;
   localparam int DIST_MAX = 2 * SUM_DIGITS;
   localparam int WINDOW_D64 = DIGITS_D64 + 2;
-  localparam int CMP_W = 4;
 
-  // operation decode
-  opcode_e op;
-  logic    illegal;
-  logic    op_add;
-  logic    op_cmp;
-  logic    op_minmax;
-  logic    op_quant;
-  logic    op_rescale;
-  logic    op_rint;
-  logic    op_sign;
-  logic    two_sources;
-
-  assign op = i_upk.ctl.op;
-  assign illegal = i_upk.ctl.illegal;
-  assign op_add = !illegal && (op == OP_ADD || op == OP_SUB);
-  assign op_cmp = !illegal && (op == OP_CMPQ || op == OP_CMPS);
-  assign op_minmax = !illegal && (op == OP_MIN || op == OP_MAX);
-  assign op_quant = !illegal && op == OP_QUANT;
-  assign op_rescale = !illegal && op == OP_RESCALE;
-  assign op_rint = !illegal && (op == OP_RINT || op == OP_RINTX);
-  assign op_sign = !illegal && (op == OP_COPY || op == OP_NEG || op == OP_ABS);
-  assign two_sources = op_add || op_cmp || op_minmax || op_quant;
-
-  // the non-canonical flag does not change the value
-  /* verilator lint_off UNUSEDSIGNAL */
   dec_t a;
   dec_t b;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic a_nan;
-  logic a_snan;
-  logic a_inf;
-  logic b_nan;
-  logic b_snan;
-  logic b_inf;
-  logic any_nan;
-  logic any_snan;
-  logic nan_from_b;
-  logic b_sign_eff;
 
   assign a = i_upk.a;
   assign b = i_upk.b;
-  assign a_snan = a.cls == CLS_SNAN;
-  assign a_nan = a_snan || a.cls == CLS_QNAN;
-  assign a_inf = a.cls == CLS_INF;
-  assign b_snan = two_sources && b.cls == CLS_SNAN;
-  assign b_nan = two_sources && (b.cls == CLS_SNAN || b.cls == CLS_QNAN);
-  assign b_inf = two_sources && b.cls == CLS_INF;
-  assign any_nan = a_nan || b_nan;
-  assign any_snan = a_snan || b_snan;
-  assign nan_from_b = !a_snan && (b_snan || !a_nan);
-  assign b_sign_eff = b.sign ^ (op == OP_SUB);
 
   // exponent difference and leading zeros
   logic [LZ_W-1:0] a_lz;
@@ -93,22 +46,6 @@ module vdf_add
   assign dist_full = a_is_hi ? diff_ab : diff_ba;
   assign dist_sat = (dist_full > (EXP_W + 1)'(DIST_MAX)) ? DIST_W'(DIST_MAX) :
       dist_full[DIST_W-1:0];
-
-  // rescale target range
-  logic rescale_range_ok;
-  exp_t target_exp;
-
-  always_comb begin
-    if (i_upk.ctl.d128) begin
-      rescale_range_ok = $signed(i_upk.ctl.imm) >= $signed(INT_W'(QMIN_D128)) &&
-          $signed(i_upk.ctl.imm) <= $signed(INT_W'(QMAX_D128));
-    end else begin
-      rescale_range_ok = $signed(i_upk.ctl.imm) >= $signed(INT_W'(QMIN_D64)) &&
-          $signed(i_upk.ctl.imm) <= $signed(INT_W'(QMAX_D64));
-    end
-  end
-
-  assign target_exp = exp_t'(i_upk.ctl.imm[EXP_W-1:0]);
 
   // stage 1 registers
   logic s1_valid_r;
@@ -164,134 +101,41 @@ module vdf_add
   logic s1_eff_sub_nxt;
   logic s1_hi_sign_nxt;
   logic s1_lo_sign_nxt;
+  logic s1_is_cmp_nxt;
+  logic s1_is_min_nxt;
 
   logic pass_from_b;
   logic pass_zero;
+  logic a_inf;
+  logic b_inf;
+  logic b_sign_eff;
 
   // special cases and result controls
-  always_comb begin
-    s1_kind_nxt = illegal ? KIND_NONE : op_kind(op);
-    s1_arith_nxt = 1'b0;
-    s1_cmp_mode_nxt = 1'b0;
-    s1_known_nxt = 1'b0;
-    s1_cls_nxt = CLS_FINITE;
-    s1_sign_nxt = a.sign;
-    s1_flags_nxt = '0;
-    s1_fixed_nxt = 1'b0;
-    s1_quiet_nxt = 1'b0;
-    s1_keep_nxt = 1'b0;
-    s1_pref_nxt = a.exp;
-    s1_unordered_nxt = 1'b0;
-    pass_from_b = 1'b0;
-    pass_zero = 1'b0;
-
-    if (op_add) begin
-      if (any_nan) begin
-        s1_known_nxt = 1'b1;
-        pass_from_b  = nan_from_b;
-      end else if (a_inf && b_inf && a.sign != b_sign_eff) begin
-        s1_known_nxt = 1'b1;
-        s1_cls_nxt = CLS_QNAN;
-        s1_sign_nxt = 1'b0;
-        s1_flags_nxt[FLAG_INVALID] = 1'b1;
-        pass_zero = 1'b1;
-      end else if (a_inf || b_inf) begin
-        s1_known_nxt = 1'b1;
-        s1_cls_nxt = CLS_INF;
-        s1_sign_nxt = a_inf ? a.sign : b_sign_eff;
-        pass_zero = 1'b1;
-      end else begin
-        s1_arith_nxt = 1'b1;
-        s1_pref_nxt  = a_is_hi ? b.exp : a.exp;
-      end
-    end else if (op_cmp) begin
-      if (any_nan) begin
-        s1_unordered_nxt = 1'b1;
-        s1_flags_nxt[FLAG_INVALID] = op == OP_CMPS || any_snan;
-      end else begin
-        s1_cmp_mode_nxt = 1'b1;
-      end
-    end else if (op_minmax) begin
-      // a number returned by min or max is an operand and takes no tininess, so it is marked
-      // with pass_through like copy
-      if (any_snan || (a_nan && b_nan)) begin
-        s1_known_nxt = 1'b1;
-        pass_from_b  = nan_from_b;
-      end else if (a_nan) begin
-        s1_keep_nxt  = 1'b1;
-        pass_from_b  = 1'b1;
-        s1_known_nxt = b_inf;
-        s1_cls_nxt   = CLS_INF;
-        s1_pref_nxt  = b.exp;
-      end else if (b_nan) begin
-        s1_keep_nxt  = 1'b1;
-        s1_known_nxt = a_inf;
-        s1_cls_nxt   = CLS_INF;
-      end else begin
-        s1_keep_nxt = 1'b1;
-        s1_cmp_mode_nxt = 1'b1;
-      end
-    end else if (op_quant) begin
-      if (any_nan) begin
-        s1_known_nxt = 1'b1;
-        pass_from_b  = nan_from_b;
-      end else if (a_inf && b_inf) begin
-        s1_known_nxt = 1'b1;
-        s1_cls_nxt = CLS_INF;
-        pass_zero = 1'b1;
-      end else if (a_inf || b_inf) begin
-        s1_known_nxt = 1'b1;
-        s1_cls_nxt = CLS_QNAN;
-        s1_sign_nxt = 1'b0;
-        s1_flags_nxt[FLAG_INVALID] = 1'b1;
-        pass_zero = 1'b1;
-      end else begin
-        s1_fixed_nxt = 1'b1;
-        s1_pref_nxt  = b.exp;
-      end
-    end else if (op_rescale) begin
-      if (a_nan) begin
-        s1_known_nxt = 1'b1;
-      end else if (a_inf || !rescale_range_ok) begin
-        s1_known_nxt = 1'b1;
-        s1_cls_nxt = CLS_QNAN;
-        s1_sign_nxt = 1'b0;
-        s1_flags_nxt[FLAG_INVALID] = 1'b1;
-        pass_zero = 1'b1;
-      end else begin
-        s1_fixed_nxt = 1'b1;
-        s1_pref_nxt  = target_exp;
-      end
-    end else if (op_rint) begin
-      if (a_nan) begin
-        s1_known_nxt = 1'b1;
-      end else if (a_inf) begin
-        s1_known_nxt = 1'b1;
-        s1_cls_nxt = CLS_INF;
-        pass_zero = 1'b1;
-      end else begin
-        s1_fixed_nxt = 1'b1;
-        s1_quiet_nxt = op == OP_RINT;
-        s1_pref_nxt  = a.exp[EXP_W-1] ? '0 : a.exp;
-      end
-    end else if (op_sign) begin
-      s1_keep_nxt = 1'b1;
-      s1_known_nxt = a_nan || a_inf;
-      s1_cls_nxt = a_inf ? CLS_INF : a.cls;
-      pass_zero = a_inf;
-      if (op == OP_NEG) s1_sign_nxt = !a.sign;
-      else if (op == OP_ABS) s1_sign_nxt = 1'b0;
-    end
-
-    // passed nan fields
-    if (s1_known_nxt && !pass_zero && (pass_from_b ? b_nan : a_nan)) begin
-      s1_cls_nxt = pass_from_b ? b.cls : a.cls;
-      if (!op_sign) s1_sign_nxt = pass_from_b ? b.sign : a.sign;
-      s1_flags_nxt[FLAG_INVALID] = !op_sign && any_snan;
-    end else if (pass_from_b) begin
-      s1_sign_nxt = b.sign;
-    end
-  end
+  vdf_add_special u_special (
+      .i_ctl        (i_upk.ctl),
+      .i_a          (a),
+      .i_b          (b),
+      .i_a_is_hi    (a_is_hi),
+      .o_kind       (s1_kind_nxt),
+      .o_arith      (s1_arith_nxt),
+      .o_cmp_mode   (s1_cmp_mode_nxt),
+      .o_cmp        (s1_is_cmp_nxt),
+      .o_min        (s1_is_min_nxt),
+      .o_known      (s1_known_nxt),
+      .o_cls        (s1_cls_nxt),
+      .o_sign       (s1_sign_nxt),
+      .o_flags      (s1_flags_nxt),
+      .o_fixed      (s1_fixed_nxt),
+      .o_quiet      (s1_quiet_nxt),
+      .o_keep       (s1_keep_nxt),
+      .o_pref       (s1_pref_nxt),
+      .o_unordered  (s1_unordered_nxt),
+      .o_pass_from_b(pass_from_b),
+      .o_pass_zero  (pass_zero),
+      .o_a_inf      (a_inf),
+      .o_b_inf      (b_inf),
+      .o_b_sign_eff (b_sign_eff)
+  );
 
   // datapath operands
   always_comb begin
@@ -328,8 +172,8 @@ module vdf_add
     s1_kind_r <= s1_kind_nxt;
     s1_arith_r <= s1_arith_nxt;
     s1_cmp_mode_r <= s1_cmp_mode_nxt;
-    s1_is_cmp_r <= op_cmp;
-    s1_is_min_r <= op == OP_MIN;
+    s1_is_cmp_r <= s1_is_cmp_nxt;
+    s1_is_min_r <= s1_is_min_nxt;
     s1_known_r <= s1_known_nxt;
     s1_cls_r <= s1_cls_nxt;
     s1_sign_r <= s1_sign_nxt;
@@ -477,75 +321,33 @@ module vdf_add
       .o_all_nine(all_nine)
   );
 
-  // compare a with b
-  logic mag_eq;
-  logic mag_a_gt;
-  logic mag_a_lt;
-  logic cmp_lt;
-  logic cmp_eq;
-  logic cmp_gt;
+  // compare, minimum and maximum
   logic [CMP_W-1:0] cmp_bits;
+  logic pick_a;
+  logic pick_hi;
   exp_t a_exp;
   exp_t b_exp;
 
-  assign a_exp = s2_a_is_hi_r ? s2_hi_exp_r : s2_lo_exp_r;
-  assign b_exp = s2_a_is_hi_r ? s2_lo_exp_r : s2_hi_exp_r;
-
-  always_comb begin
-    mag_eq   = 1'b0;
-    mag_a_gt = 1'b0;
-    mag_a_lt = 1'b0;
-    if (s2_a_inf_r || s2_b_inf_r) begin
-      mag_eq   = s2_a_inf_r && s2_b_inf_r;
-      mag_a_gt = s2_a_inf_r && !s2_b_inf_r;
-      mag_a_lt = s2_b_inf_r && !s2_a_inf_r;
-    end else if (all_nine && !s2_sticky_r) begin
-      mag_eq = 1'b1;
-    end else if (raw_carry) begin
-      mag_a_gt = s2_a_is_hi_r;
-      mag_a_lt = !s2_a_is_hi_r;
-    end else begin
-      mag_a_gt = !s2_a_is_hi_r;
-      mag_a_lt = s2_a_is_hi_r;
-    end
-
-    if (s2_both_zero_r) begin
-      cmp_lt = 1'b0;
-      cmp_eq = 1'b1;
-      cmp_gt = 1'b0;
-    end else if (s2_a_sign_r != s2_b_sign_r) begin
-      cmp_lt = s2_a_sign_r;
-      cmp_eq = 1'b0;
-      cmp_gt = !s2_a_sign_r;
-    end else begin
-      cmp_lt = s2_a_sign_r ? mag_a_gt : mag_a_lt;
-      cmp_eq = mag_eq;
-      cmp_gt = s2_a_sign_r ? mag_a_lt : mag_a_gt;
-    end
-
-    cmp_bits = '0;
-    if (s2_unordered_r) cmp_bits[CMP_UN] = 1'b1;
-    else begin
-      cmp_bits[CMP_LT] = cmp_lt;
-      cmp_bits[CMP_EQ] = cmp_eq;
-      cmp_bits[CMP_GT] = cmp_gt;
-    end
-  end
-
-  // min and max, totalOrder ties
-  logic tie_a_first;
-  logic a_first;
-  logic pick_a;
-  logic pick_hi;
-
-  always_comb begin
-    if (s2_a_sign_r != s2_b_sign_r) tie_a_first = s2_a_sign_r;
-    else if (s2_a_sign_r) tie_a_first = a_exp >= b_exp;
-    else tie_a_first = a_exp <= b_exp;
-    a_first = cmp_lt || (cmp_eq && tie_a_first);
-    pick_a  = s2_is_min_r ? a_first : !a_first;
-    pick_hi = pick_a == s2_a_is_hi_r;
-  end
+  vdf_add_compare u_compare (
+      .i_a_is_hi  (s2_a_is_hi_r),
+      .i_hi_exp   (s2_hi_exp_r),
+      .i_lo_exp   (s2_lo_exp_r),
+      .i_a_inf    (s2_a_inf_r),
+      .i_b_inf    (s2_b_inf_r),
+      .i_a_sign   (s2_a_sign_r),
+      .i_b_sign   (s2_b_sign_r),
+      .i_both_zero(s2_both_zero_r),
+      .i_unordered(s2_unordered_r),
+      .i_min      (s2_is_min_r),
+      .i_sticky   (s2_sticky_r),
+      .i_all_nine (all_nine),
+      .i_carry    (raw_carry),
+      .o_cmp      (cmp_bits),
+      .o_pick_a   (pick_a),
+      .o_pick_hi  (pick_hi),
+      .o_a_exp    (a_exp),
+      .o_b_exp    (b_exp)
+  );
 
   // stage 3 registers
   logic s3_valid_r;

@@ -249,6 +249,7 @@ package vdf_pkg;
   localparam logic [INT_W-1:0] SR_RESET = 64'h0;
 
   // compare result bits
+  localparam int CMP_W = 4;
   localparam int CMP_LT = 0;
   localparam int CMP_EQ = 1;
   localparam int CMP_GT = 2;

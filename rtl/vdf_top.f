@@ -15,6 +15,8 @@ rtl/vdf_unpack_convert.sv
 rtl/vdf_unpack.sv
 rtl/vdf_bcd_add.sv
 rtl/vdf_align.sv
+rtl/vdf_add_special.sv
+rtl/vdf_add_compare.sv
 rtl/vdf_add.sv
 rtl/vdf_hold.sv
 rtl/vdf_mul_csa.sv
