@@ -446,15 +446,7 @@ module vdf_add
   rnd_t result;
 
   always_comb begin
-    result = '0;
-    result.tag = s3_ctl_r.tag;
-    result.cb_idx = s3_ctl_r.cb_idx;
-    result.dst_en = s3_ctl_r.dst_en;
-    result.dst = s3_ctl_r.dst;
-    result.kind = s3_kind_r;
-    result.d128 = s3_ctl_r.d128;
-    result.bid = s3_ctl_r.bid;
-    result.rmode = s3_ctl_r.rmode;
+    result = rounding_record(s3_ctl_r, s3_kind_r);
     result.flags = s3_flags_r;
     result.illegal = s3_ctl_r.illegal;
     result.cls = CLS_ZERO;

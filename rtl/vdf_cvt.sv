@@ -67,15 +67,7 @@ module vdf_cvt
   rnd_t record;
 
   always_comb begin
-    record = '0;
-    record.tag = i_upk.ctl.tag;
-    record.cb_idx = i_upk.ctl.cb_idx;
-    record.dst_en = i_upk.ctl.dst_en;
-    record.dst = i_upk.ctl.dst;
-    record.kind = op_kind(op);
-    record.d128 = i_upk.ctl.d128;
-    record.bid = i_upk.ctl.bid;
-    record.rmode = i_upk.ctl.rmode;
+    record = rounding_record(i_upk.ctl, op_kind(op));
     record.illegal = i_upk.ctl.illegal;
     record.cls = a.cls;
     record.sign = a.sign;

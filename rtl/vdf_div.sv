@@ -527,15 +527,7 @@ module vdf_div
   logic out_valid_r;
 
   always_comb begin
-    record = '0;
-    record.tag = ctl_r.tag;
-    record.cb_idx = ctl_r.cb_idx;
-    record.dst_en = ctl_r.dst_en;
-    record.dst = ctl_r.dst;
-    record.kind = op_kind(ctl_r.op);
-    record.d128 = ctl_r.d128;
-    record.bid = ctl_r.bid;
-    record.rmode = ctl_r.rmode;
+    record = rounding_record(ctl_r, op_kind(ctl_r.op));
     record.sign = res_sign_r;
     record.cls = res_cls_r;
     record.coef = res_coef_r;

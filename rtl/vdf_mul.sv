@@ -26,13 +26,6 @@ module vdf_mul
   localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
   localparam int DIFF_W = EXP_W + 2;
 
-  function automatic logic [DIGIT_COUNT_W-1:0] digit_count(coef_t coef);
-    logic [DIGIT_COUNT_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < DIGITS; i++) if (coef[4*i+:4] != 4'd0) count = DIGIT_COUNT_W'(i + 1);
-    return count;
-  endfunction
-
   // operand classes
   // the source format, immediate and hold fields and the non-canonical flags are not used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -139,9 +132,9 @@ module vdf_mul
   logic hi_zero;
 
   always_comb begin
-    a_count = digit_count(a.coef);
-    b_count = digit_count(b.coef);
-    c_count = fma ? digit_count(c.coef) : '0;
+    a_count = DIGIT_COUNT_W'(digit_count(window_t'(a.coef)));
+    b_count = DIGIT_COUNT_W'(digit_count(window_t'(b.coef)));
+    c_count = fma ? DIGIT_COUNT_W'(digit_count(window_t'(c.coef))) : '0;
     if (a_count == '0 || b_count == '0) prod_count = '0;
     else prod_count = LEAD_W'(a_count) + LEAD_W'(b_count);
 

@@ -31,6 +31,14 @@ package vdf_mul_pkg;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [ALIGN_SHIFT_W-1:0] align_shift_t;
 
+  // significant digits
+  function automatic logic [LEAD_W-1:0] digit_count(window_t value);
+    logic [LEAD_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < WINDOW_DIGITS; i++) if (value[4*i+:4] != 4'd0) count = LEAD_W'(i + 1);
+    return count;
+  endfunction
+
   // pass kinds
   typedef enum logic [1:0] {
     PASS_BORROWED = 2'd0,

@@ -15,13 +15,6 @@ module vdf_mul_sum
 
   localparam int EXCESS_W = 6;
 
-  function automatic logic [LEAD_W-1:0] digit_count(window_t value);
-    logic [LEAD_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < WINDOW_DIGITS; i++) if (value[4*i+:4] != 4'd0) count = LEAD_W'(i + 1);
-    return count;
-  endfunction
-
   // alignment of product and addend
   window_t hi;
   window_t lo;

@@ -392,6 +392,24 @@ package vdf_pkg;
     return flush_valid && tag_older(flush_tag, tag);
   endfunction
 
+  // Rounding record with the routing fields of an operation and every other field zero. The
+  // opcode, source format, immediate, hold and illegal fields of the control are not copied.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rnd_t rounding_record(ctl_t ctl, kind_e kind);
+    /* verilator lint_on UNUSEDSIGNAL */
+    rnd_t record;
+    record = '0;
+    record.tag = ctl.tag;
+    record.cb_idx = ctl.cb_idx;
+    record.dst_en = ctl.dst_en;
+    record.dst = ctl.dst;
+    record.kind = kind;
+    record.d128 = ctl.d128;
+    record.bid = ctl.bid;
+    record.rmode = ctl.rmode;
+    return record;
+  endfunction
+
   function automatic lz_t lead_zeros(coef_t coef);
     lz_t count;
     count = LZ_ZERO;

@@ -34,6 +34,25 @@ module vdf_round
     return exp_shift_t'(value);
   endfunction
 
+  // NaN and infinity images, with the NaN payload in the coefficient continuation
+  function automatic data_t nan_d128(logic sign, logic snan,
+                                     logic [COEF_CONTINUATION_W_D128-1:0] payload);
+    return {sign, COMBINATION_NAN, snan, {(EXP_CONTINUATION_W_D128 - 1) {1'b0}}, payload};
+  endfunction
+
+  function automatic logic [ENCODING_W_D64-1:0] nan_d64(
+      logic sign, logic snan, logic [COEF_CONTINUATION_W_D64-1:0] payload);
+    return {sign, COMBINATION_NAN, snan, {(EXP_CONTINUATION_W_D64 - 1) {1'b0}}, payload};
+  endfunction
+
+  function automatic data_t inf_d128(logic sign);
+    return {sign, COMBINATION_INF, {COMBINATION_LSB_D128{1'b0}}};
+  endfunction
+
+  function automatic logic [ENCODING_W_D64-1:0] inf_d64(logic sign);
+    return {sign, COMBINATION_INF, {COMBINATION_LSB_D64{1'b0}}};
+  endfunction
+
   logic                           align_valid_r;
   rnd_align_t                     align_nxt;
   rnd_align_t                     align_r;
@@ -423,27 +442,16 @@ module vdf_round
 
   always_comb begin
     if (wide) begin
-      if (out_nan) begin
-        dpd_data = {
-          out_sign, COMBINATION_NAN, out_snan, {(EXP_CONTINUATION_W_D128 - 1) {1'b0}}, trailing
-        };
-      end else if (out_inf) begin
-        dpd_data = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D128{1'b0}}};
-      end else begin
-        dpd_data = {out_sign, combination, exp_out[EXP_CONTINUATION_W_D128-1:0], trailing};
-      end
+      if (out_nan) dpd_data = nan_d128(out_sign, out_snan, trailing);
+      else if (out_inf) dpd_data = inf_d128(out_sign);
+      else dpd_data = {out_sign, combination, exp_out[EXP_CONTINUATION_W_D128-1:0], trailing};
     end else begin
       dpd_data = '0;
       if (out_nan) begin
-        dpd_data[ENCODING_W_D64-1:0] = {
-          out_sign,
-          COMBINATION_NAN,
-          out_snan,
-          {(EXP_CONTINUATION_W_D64 - 1) {1'b0}},
-          trailing[COEF_CONTINUATION_W_D64-1:0]
-        };
+        dpd_data[ENCODING_W_D64-1:0] =
+            nan_d64(out_sign, out_snan, trailing[COEF_CONTINUATION_W_D64-1:0]);
       end else if (out_inf) begin
-        dpd_data[ENCODING_W_D64-1:0] = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D64{1'b0}}};
+        dpd_data[ENCODING_W_D64-1:0] = inf_d64(out_sign);
       end else begin
         dpd_data[ENCODING_W_D64-1:0] = {
           out_sign,
@@ -498,21 +506,16 @@ module vdf_round
   // The decimal128 coefficient field is left zero here and ORed in by the last stage.
   always_comb begin
     if (wide) begin
-      if (out_nan) bid_data = {out_sign, COMBINATION_NAN, out_snan, {SIGNALING_BIT_D128{1'b0}}};
-      else if (out_inf) bid_data = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D128{1'b0}}};
+      if (out_nan) bid_data = nan_d128(out_sign, out_snan, '0);
+      else if (out_inf) bid_data = inf_d128(out_sign);
       else bid_data = {out_sign, exp_out[BIASED_EXP_W_D128-1:0], {BIN_W{1'b0}}};
     end else begin
       bid_data = '0;
       if (out_nan) begin
-        bid_data[ENCODING_W_D64-1:0] = {
-          out_sign,
-          COMBINATION_NAN,
-          out_snan,
-          {(EXP_CONTINUATION_W_D64 - 1) {1'b0}},
-          coef_d64[COEF_CONTINUATION_W_D64-1:0]
-        };
+        bid_data[ENCODING_W_D64-1:0] =
+            nan_d64(out_sign, out_snan, coef_d64[COEF_CONTINUATION_W_D64-1:0]);
       end else if (out_inf) begin
-        bid_data[ENCODING_W_D64-1:0] = {out_sign, COMBINATION_INF, {COMBINATION_LSB_D64{1'b0}}};
+        bid_data[ENCODING_W_D64-1:0] = inf_d64(out_sign);
       end else if (coef_d64[BIN_LOW_W-1]) begin
         bid_data[ENCODING_W_D64-1:0] = {
           out_sign, COMBINATION_LARGE, exp_out[BIASED_EXP_W_D64-1:0], coef_d64[BID_LARGE_W_D64-1:0]
