@@ -18,7 +18,7 @@ module vdf_hold
 
   logic                arrive_flushed;
 
-  assign arrive_flushed = flushed(i_flush_valid, i_flush_tag, i_rnd.tag);
+  assign arrive_flushed = i_flush_valid && tag_older(i_flush_tag, i_rnd.tag);
 
   // slot advance
   always_ff @(posedge i_clk) begin
@@ -30,7 +30,7 @@ module vdf_hold
           slot_valid_r[k] <= 1'b1;
         end else if (k + 1 < HOLD_MAX) begin
           slot_valid_r[k] <= slot_valid_r[k+1] &&
-              !flushed(i_flush_valid, i_flush_tag, slot_rnd_r[k+1].tag);
+              !(i_flush_valid && tag_older(i_flush_tag, slot_rnd_r[k+1].tag));
         end else begin
           slot_valid_r[k] <= 1'b0;
         end
@@ -46,15 +46,15 @@ module vdf_hold
   end
 
   // zero hold bypass
-  assign o_valid = (i_valid && i_hold == '0) || slot_valid_r[0];
-  assign o_rnd   = (i_valid && i_hold == '0) ? i_rnd : slot_rnd_r[0];
+  assign o_valid = (i_valid && i_hold == HOLD_W'(0)) || slot_valid_r[0];
+  assign o_rnd   = (i_valid && i_hold == HOLD_W'(0)) ? i_rnd : slot_rnd_r[0];
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_hold <= HOLD_W'(HOLD_MAX));
 
   // arrivals never meet waiting records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_hold == '0 |-> !slot_valid_r[0]);
+      i_valid && i_hold == HOLD_W'(0) |-> !slot_valid_r[0]);
 
   for (genvar k = 0; k + 1 < HOLD_MAX; k++) begin : g_no_collision
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
