@@ -38,7 +38,7 @@ The round exit cycle is the cycle in which the ``vdf_round`` output register hol
 Records
 -------
 
-The records are defined in ``vdf_pkg``.
+The records are defined in ``vdf_pkg``, which also holds the field positions of the DPD and BID encodings and the helpers that several units share, such as the flush test ``flushed``.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +232,8 @@ vdf_add and the holding line
 vdf_add takes one operation per cycle and presents it on its output register 4 cycles later for decimal64 and 5 for decimal128, with the hold chosen at issue on ``o_hold``. Illegal operations take the decimal64 latency. A decimal128 record spends its extra cycle in a register after the last working stage, so both classes share one output register.
 
 Every operation goes through one datapath. Add and subtract use it directly. Compare, minimum and maximum use it as a magnitude subtraction. The one-operand operations, and the NaN and infinity results, pass their operand through it as an addition of zero.
+
+Two combinational sub-modules hold part of this logic, while every stage register stays in vdf_add. vdf_add_special decodes the opcode in stage 1 and decides from the operand classes which NaN, infinity or invalid result an operation takes, together with the preferred exponent and the controls of the compare, minimum, maximum, quantize, rescale, round-to-integral and sign operations. vdf_add_compare forms the compare result and the minimum and maximum choice in stage 3 from the carry and all-nines outputs of the adder.
 
 .. list-table:: vdf_add stages
    :header-rows: 1

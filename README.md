@@ -204,7 +204,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` takes 1,649 s (27.5 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit e8b5f54 with four or five layout jobs running beside it (load average 10 to 22): lint 25 s, elab 34 s, test 584 s, coverage 4 s, formal 81 s, formal-sim 15 s, mutants 374 s and accuracy 532 s. Restricted to 2 cores (`taskset`), it took 2,901 s (48.4 minutes) in a fresh clone with an empty HOME on commit c610f07, whose RTL is that of this tree and whose testbench lacks `top_edges`, the six tests on added seeds, the repeated batch of `ctrl_illegal` and the remainder rule of the top-level core model, beside three layout jobs on the other six cores (load average 15 to 18): lint 26 s, elab 36 s, test 677 s, coverage 3 s, formal 106 s, formal-sim 26 s, mutants 1,036 s and accuracy 991 s. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
-- The RTL repeats some helpers and constants across modules instead of taking them from a package (`flushed`, `lead_zeros`, `nines_complement`, `B_DIGITS`, `PACKED_LOW_DIGITS`), `COUNT_W` and `SHIFT_W` have different values in different packages, the hold width, the BID select width and the field positions of the encodings are written as literals in places, and vdf_add and vdf_elem hold about 660 lines of logic each, above the 600 at which a module is split. None of this changes a result, and it is left so that the laid-out partitions keep their sources.
+- vdf_elem keeps its own `flushed` and `lead_zeros` helpers and its own `B_DIGITS`, vdf_issue and vdf_reserve write the hold width as a literal and vdf_issue the BID select width, and vdf_elem holds about 660 lines of logic, above the 600 at which a module is split. vdf_hold writes its flush test inline, because the call of `flushed` changes the netlist that `make synth-vdf_hold` gives, although not its logic. None of this changes a result, and it is left so that the laid-out partitions keep their sources.
 - `rtl/gen_vdf_elem_pkg.py` formats its output with Verible only when Verible is on the path, and no check regenerates the committed tables and compares them.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress, because a remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
