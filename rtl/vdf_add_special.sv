@@ -1,7 +1,7 @@
 module vdf_add_special
   import vdf_pkg::*;
 (
-    // only the opcode, format and immediate are read
+    // only the opcode, the illegal flag, the format and the immediate are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctl_t   i_ctl,
     // the coefficients and the non-canonical flags do not decide a special result
