@@ -119,8 +119,9 @@ module vdf_cvt
       valid_r <= '0;
     end else begin
       valid_r[0] <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_upk.ctl.tag);
-      for (int s = 1; s < STAGES; s++)
-      valid_r[s] <= valid_r[s-1] && !flushed(i_flush_valid, i_flush_tag, stage_r[s-1].tag);
+      for (int s = 1; s < STAGES; s++) begin
+        valid_r[s] <= valid_r[s-1] && !flushed(i_flush_valid, i_flush_tag, stage_r[s-1].tag);
+      end
     end
   end
 
