@@ -59,7 +59,7 @@ package vdf_pkg;
   localparam int SIGN_BIT_D128 = COMBINATION_LSB_D128 + COMBINATION_W;
   localparam int ENCODING_W_D64 = SIGN_BIT_D64 + 1;
 
-  // a NaN signals when the top bit of its exponent continuation is set
+  // the top bit of the exponent continuation marks a signaling NaN
   localparam int SIGNALING_BIT_D64 = COMBINATION_LSB_D64 - 1;
   localparam int SIGNALING_BIT_D128 = COMBINATION_LSB_D128 - 1;
 
@@ -133,7 +133,6 @@ package vdf_pkg;
   typedef logic [PROD_DIGITS*4-1:0] prod_t;
   typedef logic [LZ_W-1:0] lz_t;
   typedef logic [BCD_WIDE_DIGITS*4-1:0] bcd_wide_t;
-
   typedef logic [3:0] digit_t;
 
   localparam lz_t LZ_ZERO = LZ_W'(DIGITS);
