@@ -157,7 +157,7 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 | vdf_elem_glue | 1 | 9,715 | 530 | 47 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. vdf_lsq ran on commit 010bf5f and is routed, but misses setup at the slow corner (see the known issues). The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. vdf_lsq ran on commit 010bf5f and is routed, but misses setup at the slow corner (see the known issues). The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once. The code-review clean-up from commit ffb0d2d on moved shared helpers and constants into the packages and split vdf_add, after all of these runs. Against commit ffb0d2d, `make synth-<partition>` gives the same netlist for vdf_cvt, vdf_hold, vdf_round, vdf_unpack_lane and vdf_unpack_convert, compared after dropping comments and attributes. vdf_div gives a different netlist, and moving `lead_zeros` alone into vdf_pkg already changes it. Yosys's `equiv_simple` and `equiv_induct` on the flattened RTL, with registers matched by name, prove vdf_add, vdf_cvt, vdf_div, vdf_hold, vdf_round, vdf_unpack and vdf_mul_sum equivalent to commit ffb0d2d, and likewise vdf_mul_array with its sub-trees as black boxes and vdf_mul with its array and sum as black boxes. vdf_add, which now holds two sub-modules, and the other partitions have not been synthesized again, and commit ffb0d2d has not been compared with the commits of the layouts.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
