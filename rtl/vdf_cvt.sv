@@ -19,10 +19,6 @@ module vdf_cvt
   localparam int PACKED_HIGH_W = 4 * PACKED_HIGH_DIGITS;
   localparam int STAGES = CVT_LAT;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
   // operation decode
   opcode_e op;
   logic    op_format;
@@ -50,15 +46,15 @@ module vdf_cvt
 
   // packed source check
   coef_t                     packed_digits;
-  logic  [              3:0] packed_sign;
+  logic  [PACKED_SIGN_W-1:0] packed_sign;
   logic  [       DIGITS-1:0] digit_bad;
   logic                      packed_bad;
   logic                      packed_zero;
   logic  [PACKED_HIGH_W-1:0] packed_top;
 
   assign packed_top = i_upk.raw_b[PACKED_HIGH_W-1:0];
-  assign packed_digits = {packed_top, i_upk.raw_a[DATA_W-1:4]};
-  assign packed_sign = i_upk.raw_a[3:0];
+  assign packed_digits = {packed_top, i_upk.raw_a[DATA_W-1:PACKED_SIGN_W]};
+  assign packed_sign = i_upk.raw_a[PACKED_SIGN_W-1:0];
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_digit
     assign digit_bad[i] = packed_digits[4*i+:4] > 4'd9;
@@ -71,15 +67,7 @@ module vdf_cvt
   rnd_t record;
 
   always_comb begin
-    record = '0;
-    record.tag = i_upk.ctl.tag;
-    record.cb_idx = i_upk.ctl.cb_idx;
-    record.dst_en = i_upk.ctl.dst_en;
-    record.dst = i_upk.ctl.dst;
-    record.kind = op_kind(op);
-    record.d128 = i_upk.ctl.d128;
-    record.bid = i_upk.ctl.bid;
-    record.rmode = i_upk.ctl.rmode;
+    record = rounding_record(i_upk.ctl, op_kind(op));
     record.illegal = i_upk.ctl.illegal;
     record.cls = a.cls;
     record.sign = a.sign;
@@ -130,8 +118,10 @@ module vdf_cvt
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r[0] <= i_valid && !flushed(i_upk.ctl.tag);
-      for (int s = 1; s < STAGES; s++) valid_r[s] <= valid_r[s-1] && !flushed(stage_r[s-1].tag);
+      valid_r[0] <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_upk.ctl.tag);
+      for (int s = 1; s < STAGES; s++) begin
+        valid_r[s] <= valid_r[s-1] && !flushed(i_flush_valid, i_flush_tag, stage_r[s-1].tag);
+      end
     end
   end
 
@@ -166,11 +156,11 @@ module vdf_cvt
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !flushed(
-      i_upk.ctl.tag
+      i_flush_valid, i_flush_tag, i_upk.ctl.tag
   ) ##1 !flushed(
-      stage_r[0].tag
+      i_flush_valid, i_flush_tag, stage_r[0].tag
   ) ##1 !flushed(
-      stage_r[1].tag
+      i_flush_valid, i_flush_tag, stage_r[1].tag
   ) |=> o_valid && o_rnd.tag == $past(
       i_upk.ctl.tag, STAGES
   ));

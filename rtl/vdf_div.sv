@@ -27,19 +27,6 @@ module vdf_div
   localparam int ROOT_TOP_W = 14;
   localparam int ROOT_REST_W = 8;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic logic [LZ_W-1:0] lead_zeros(coef_t coef);
-    logic [LZ_W-1:0] count;
-    count = LZ_ZERO;
-    for (int i = 0; i < DIGITS; i++) begin
-      if (coef[4*i+:4] != 4'd0) count = LZ_W'(DIGITS - 1 - i);
-    end
-    return count;
-  endfunction
-
   // four-digit integer square root
   function automatic logic [ROOT_W-1:0] small_root(logic [ROOT_TOP_W-1:0] value);
     logic [ROOT_W-1:0] root;
@@ -88,8 +75,10 @@ module vdf_div
   logic       op_rem_r;
   logic       start;
 
-  assign flush_hit = state_r != ST_IDLE && flushed(ctl_r.tag);
-  assign start = state_r == ST_IDLE && i_valid && !flushed(i_upk.ctl.tag);
+  assign flush_hit = state_r != ST_IDLE && flushed(i_flush_valid, i_flush_tag, ctl_r.tag);
+  assign start = state_r == ST_IDLE && i_valid && !flushed(
+      i_flush_valid, i_flush_tag, i_upk.ctl.tag
+  );
 
   // operation decode
   opcode_e op;
@@ -236,7 +225,7 @@ module vdf_div
   frame_t                       quotient_minus_r;
   pointer_t                     pointer_r;
   thresholds_t                  thresholds_r;
-  count_t                       count_r;
+  step_count_t                  count_r;
   logic        [    ROOT_W-1:0] root_r;
   logic        [ROOT_TOP_W-1:0] root_top_r;
   logic                         last_odd_r;
@@ -265,14 +254,14 @@ module vdf_div
   assign shift_out = shift_in << (4 * shift_digits);
 
   // operand normalization
-  wide_exp_t x_lead_exp;
-  wide_exp_t d_lead_exp;
-  wide_exp_t lead_diff;
-  logic      root_odd;
-  logic      rem_small;
-  count_t    norm_count;
-  exp_t      norm_exp;
-  frame_t    norm_frame;
+  wide_exp_t   x_lead_exp;
+  wide_exp_t   d_lead_exp;
+  wide_exp_t   lead_diff;
+  logic        root_odd;
+  logic        rem_small;
+  step_count_t norm_count;
+  exp_t        norm_exp;
+  frame_t      norm_frame;
 
   assign a_coef = residual_r[COEF_W-1:0];
   assign x_lead_exp = WIDE_EXP_W'(a_exp_r) + WIDE_EXP_W'(DIGITS - 1) - WIDE_EXP_W'(a_lz_r);
@@ -283,16 +272,16 @@ module vdf_div
 
   always_comb begin
     if (op_sqrt_r) begin
-      norm_count = ctl_r.d128 ? count_t'(ROOT_STEPS_D128) : count_t'(ROOT_STEPS_D64);
+      norm_count = ctl_r.d128 ? step_count_t'(ROOT_STEPS_D128) : step_count_t'(ROOT_STEPS_D64);
       norm_exp   = exp_t'(x_lead_exp >>> 1) - (ctl_r.d128 ? exp_t'(DIGITS) : exp_t'(DIGITS_D64));
       norm_frame = root_odd ? {shift_out, 8'h00} : {4'h0, shift_out, 4'h0};
     end else if (op_rem_r) begin
-      norm_count = count_t'(lead_diff + wide_exp_t'(1));
+      norm_count = step_count_t'(lead_diff + wide_exp_t'(1));
       norm_exp = exp_t'(d_lead_exp) - exp_t'(UNIT_INDEX) +
           (ctl_r.d128 ? '0 : exp_t'(REM_SHIFT_D64));
       norm_frame = {8'h00, shift_out};
     end else begin
-      norm_count = ctl_r.d128 ? count_t'(DIV_DIGITS_D128) : count_t'(DIV_DIGITS_D64);
+      norm_count = ctl_r.d128 ? step_count_t'(DIV_DIGITS_D128) : step_count_t'(DIV_DIGITS_D64);
       norm_exp = exp_t'(lead_diff) -
           (ctl_r.d128 ? exp_t'(DIV_DIGITS_D128 - 1) : exp_t'(DIV_DIGITS_D64 - 1));
       norm_frame = {8'h00, shift_out};
@@ -333,10 +322,10 @@ module vdf_div
   );
 
   // digit selection
-  logic   [3:0] magnitude;
-  logic         negative;
-  steer_t       steer;
-  logic         final_negative;
+  digit_t magnitude;
+  logic   negative;
+  steer_t steer;
+  logic   final_negative;
 
   vdf_div_select u_select (
       .i_residual_top  (residual_r[FRAME_W-1-:ESTIMATE_DIGITS*4]),
@@ -351,8 +340,8 @@ module vdf_div
   // residual step
   logic   [WORK_DIGITS-1:0] base_pointer;
   frame_t                   residual_nxt;
-  logic   [            3:0] step_top;
-  logic   [            2:0] step_carry;
+  digit_t                   step_top;
+  logic   [ TRANSFER_W-1:0] step_carry;
 
   assign base_pointer = op_sqrt_r ? WORK_DIGITS'(pointer_r >> 1) : '0;
 
@@ -426,7 +415,7 @@ module vdf_div
       else if (count_r == '0) state_nxt = ST_FINAL;
       else state_nxt = ST_ITER;
       ST_ROOT: state_nxt = ST_ITER;
-      ST_ITER: if (count_r == count_t'(1)) state_nxt = ST_FINAL;
+      ST_ITER: if (count_r == step_count_t'(1)) state_nxt = ST_FINAL;
       ST_FINAL: state_nxt = op_rem_r ? ST_REM_ROUND : ST_REQ;
       ST_REM_ROUND: state_nxt = ST_REQ;
       ST_REQ: if (i_grant) state_nxt = ST_IDLE;
@@ -538,15 +527,7 @@ module vdf_div
   logic out_valid_r;
 
   always_comb begin
-    record = '0;
-    record.tag = ctl_r.tag;
-    record.cb_idx = ctl_r.cb_idx;
-    record.dst_en = ctl_r.dst_en;
-    record.dst = ctl_r.dst;
-    record.kind = op_kind(ctl_r.op);
-    record.d128 = ctl_r.d128;
-    record.bid = ctl_r.bid;
-    record.rmode = ctl_r.rmode;
+    record = rounding_record(ctl_r, op_kind(ctl_r.op));
     record.sign = res_sign_r;
     record.cls = res_cls_r;
     record.coef = res_coef_r;
@@ -556,7 +537,7 @@ module vdf_div
     record.flags = res_flags_r;
   end
 
-  assign o_req = req_r && !flushed(ctl_r.tag);
+  assign o_req = req_r && !flushed(i_flush_valid, i_flush_tag, ctl_r.tag);
   assign o_req_d128 = ctl_r.d128;
 
   always_ff @(posedge i_clk) begin

@@ -26,17 +26,6 @@ module vdf_mul
   localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
   localparam int DIFF_W = EXP_W + 2;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] digit_count(coef_t coef);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < DIGITS; i++) if (coef[4*i+:4] != 4'd0) count = COUNT_W'(i + 1);
-    return count;
-  endfunction
-
   // operand classes
   // the source format, immediate and hold fields and the non-canonical flags are not used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,9 +111,9 @@ module vdf_mul
   end
 
   // exponents and alignment
-  logic [COUNT_W-1:0] a_count;
-  logic [COUNT_W-1:0] b_count;
-  logic [COUNT_W-1:0] c_count;
+  logic [DIGIT_COUNT_W-1:0] a_count;
+  logic [DIGIT_COUNT_W-1:0] b_count;
+  logic [DIGIT_COUNT_W-1:0] c_count;
   logic [LEAD_W-1:0] prod_count;
   logic [LEAD_W-1:0] hi_count;
   exp_t prod_exp;
@@ -133,19 +122,19 @@ module vdf_mul
   exp_t lo_exp;
   logic signed [DIFF_W-1:0] exp_diff;
   logic signed [DIFF_W-1:0] distance_full;
-  shift_t distance;
-  shift_t window_top;
-  shift_t max_shift;
-  shift_t shift_hi;
-  shift_t shift_lo;
+  align_shift_t distance;
+  align_shift_t window_top;
+  align_shift_t max_shift;
+  align_shift_t shift_hi;
+  align_shift_t shift_lo;
   logic prod_is_hi;
   logic eff_sub;
   logic hi_zero;
 
   always_comb begin
-    a_count = digit_count(a.coef);
-    b_count = digit_count(b.coef);
-    c_count = fma ? digit_count(c.coef) : '0;
+    a_count = DIGIT_COUNT_W'(digit_count(window_t'(a.coef)));
+    b_count = DIGIT_COUNT_W'(digit_count(window_t'(b.coef)));
+    c_count = fma ? DIGIT_COUNT_W'(digit_count(window_t'(c.coef))) : '0;
     if (a_count == '0 || b_count == '0) prod_count = '0;
     else prod_count = LEAD_W'(a_count) + LEAD_W'(b_count);
 
@@ -155,17 +144,17 @@ module vdf_mul
     exp_diff = DIFF_W'(prod_exp) - DIFF_W'(add_exp);
     prod_is_hi = exp_diff >= 0;
     distance_full = prod_is_hi ? exp_diff : -exp_diff;
-    distance = distance_full > DIFF_W'(DISTANCE_MAX) ? SHIFT_W'(DISTANCE_MAX) : SHIFT_W'(distance_full);
+    distance = distance_full > DIFF_W'(DISTANCE_MAX) ? ALIGN_SHIFT_W'(DISTANCE_MAX) : ALIGN_SHIFT_W'(distance_full);
     hi_exp = prod_is_hi ? prod_exp : add_exp;
     lo_exp = prod_is_hi ? add_exp : prod_exp;
 
     // larger term to window top
     eff_sub = fma && prod_sign != c.sign;
-    window_top = (ctl.d128 ? SHIFT_W'(WINDOW_DIGITS) : SHIFT_W'(HALF_DIGITS)) -
-        (eff_sub ? SHIFT_W'(0) : SHIFT_W'(1));
+    window_top = (ctl.d128 ? ALIGN_SHIFT_W'(WINDOW_DIGITS) : ALIGN_SHIFT_W'(HALF_DIGITS)) -
+        (eff_sub ? ALIGN_SHIFT_W'(0) : ALIGN_SHIFT_W'(1));
     hi_count = prod_is_hi ? prod_count : LEAD_W'(c_count);
     hi_zero = hi_count == '0;
-    max_shift = window_top - SHIFT_W'(hi_count);
+    max_shift = window_top - ALIGN_SHIFT_W'(hi_count);
     if (hi_zero) begin
       shift_hi = '0;
       shift_lo = '0;
@@ -213,7 +202,7 @@ module vdf_mul
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hold_valid_r <= 1'b0;
-    else hold_valid_r <= i_valid && ctl.d128 && !flushed(ctl.tag);
+    else hold_valid_r <= i_valid && ctl.d128 && !flushed(i_flush_valid, i_flush_tag, ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -296,9 +285,12 @@ module vdf_mul
     if (!i_rst_n) begin
       for (int i = 0; i < PASS_DELAY; i++) pass_valid_r[i] <= 1'b0;
     end else begin
-      pass_valid_r[0] <= prod_valid && prod_kind == PASS_BORROWED && !flushed(prod_op.tag);
+      pass_valid_r[0] <= prod_valid && prod_kind == PASS_BORROWED && !flushed(
+          i_flush_valid, i_flush_tag, prod_op.tag
+      );
       for (int i = 1; i < PASS_DELAY; i++) begin
-        pass_valid_r[i] <= pass_valid_r[i-1] && !flushed(pass_tag_r[i-1]);
+        pass_valid_r[i] <= pass_valid_r[i-1] &&
+            !flushed(i_flush_valid, i_flush_tag, pass_tag_r[i-1]);
       end
     end
   end

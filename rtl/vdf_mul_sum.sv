@@ -15,23 +15,6 @@ module vdf_mul_sum
 
   localparam int EXCESS_W = 6;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
-
-  function automatic window_t nines_complement(window_t value);
-    window_t result;
-    for (int i = 0; i < WINDOW_DIGITS; i++) result[4*i+:4] = 4'd9 - value[4*i+:4];
-    return result;
-  endfunction
-
-  function automatic logic [LEAD_W-1:0] digit_count(window_t value);
-    logic [LEAD_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < WINDOW_DIGITS; i++) if (value[4*i+:4] != 4'd0) count = LEAD_W'(i + 1);
-    return count;
-  endfunction
-
   // alignment of product and addend
   window_t hi;
   window_t lo;
@@ -44,7 +27,7 @@ module vdf_mul_sum
     hi = i_op.prod_is_hi ? WINDOW_W'(i_prod) : WINDOW_W'(i_op.side_coef);
     lo = i_op.prod_is_hi ? WINDOW_W'(i_op.side_coef) : WINDOW_W'(i_prod);
     hi_shifted = hi << {i_op.shift_hi, 2'b00};
-    if (i_op.shift_lo >= SHIFT_W'(WINDOW_DIGITS)) begin
+    if (i_op.shift_lo >= ALIGN_SHIFT_W'(WINDOW_DIGITS)) begin
       lo_shifted   = '0;
       dropped_mask = '1;
     end else begin
@@ -63,7 +46,7 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) align_valid_r <= 1'b0;
-    else align_valid_r <= i_valid && !flushed(i_op.tag);
+    else align_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_op.tag);
   end
 
   // An effective subtraction with sticky set leaves out the +1 of the ten's complement, which
@@ -106,7 +89,7 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) low_valid_r <= 1'b0;
-    else low_valid_r <= align_valid_r && !flushed(align_op_r.tag);
+    else low_valid_r <= align_valid_r && !flushed(i_flush_valid, i_flush_tag, align_op_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -149,7 +132,10 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wide_valid_r <= 1'b0;
-    else wide_valid_r <= low_valid_r && low_op_r.d128 && !flushed(low_op_r.tag);
+    else
+      wide_valid_r <= low_valid_r && low_op_r.d128 && !flushed(
+          i_flush_valid, i_flush_tag, low_op_r.tag
+      );
   end
 
   always_ff @(posedge i_clk) begin
@@ -217,9 +203,9 @@ module vdf_mul_sum
     if (!i_rst_n) norm_valid_r <= 1'b0;
     else
       norm_valid_r <= (short_valid && !flushed(
-          low_op_r.tag
+          i_flush_valid, i_flush_tag, low_op_r.tag
       )) || (wide_valid_r && !flushed(
-          wide_op_r.tag
+          i_flush_valid, i_flush_tag, wide_op_r.tag
       ));
   end
 
@@ -281,7 +267,7 @@ module vdf_mul_sum
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
-    else out_valid_r <= norm_valid_r && !flushed(norm_op_r.tag);
+    else out_valid_r <= norm_valid_r && !flushed(i_flush_valid, i_flush_tag, norm_op_r.tag);
   end
 
   always_ff @(posedge i_clk) begin

@@ -36,13 +36,48 @@ package vdf_pkg;
   localparam int QMAX_D128 = 6111;
   localparam int QMIN_D128 = -6176;
 
-  // leading zero count of a coefficient, and the widest BCD field of the pipes
+  // leading zeros and significant digits of a coefficient, and the widest BCD field of the pipes
   localparam int LZ_W = 6;
+  localparam int DIGIT_COUNT_W = 6;
   localparam int BCD_WIDE_DIGITS = 2 * DIGITS + 2;
 
   // packed decimal register pair
   localparam int PACKED_LOW_DIGITS = 31;
   localparam int PACKED_HIGH_DIGITS = DIGITS - PACKED_LOW_DIGITS;
+  localparam int PACKED_SIGN_W = 4;
+
+  // interchange encodings, from the low end: coefficient continuation, exponent continuation,
+  // combination field and sign
+  localparam int COMBINATION_W = 5;
+  localparam int EXP_CONTINUATION_W_D64 = 8;
+  localparam int EXP_CONTINUATION_W_D128 = 12;
+  localparam int COEF_CONTINUATION_W_D64 = 50;
+  localparam int COEF_CONTINUATION_W_D128 = 110;
+  localparam int COMBINATION_LSB_D64 = COEF_CONTINUATION_W_D64 + EXP_CONTINUATION_W_D64;
+  localparam int COMBINATION_LSB_D128 = COEF_CONTINUATION_W_D128 + EXP_CONTINUATION_W_D128;
+  localparam int SIGN_BIT_D64 = COMBINATION_LSB_D64 + COMBINATION_W;
+  localparam int SIGN_BIT_D128 = COMBINATION_LSB_D128 + COMBINATION_W;
+  localparam int ENCODING_W_D64 = SIGN_BIT_D64 + 1;
+
+  // the top bit of the exponent continuation marks a signaling NaN
+  localparam int SIGNALING_BIT_D64 = COMBINATION_LSB_D64 - 1;
+  localparam int SIGNALING_BIT_D128 = COMBINATION_LSB_D128 - 1;
+
+  // The BID biased exponent sits right below the sign in the small form and below two ones in the
+  // large form, above a coefficient field of the width given.
+  localparam int BIASED_EXP_W_D64 = EXP_CONTINUATION_W_D64 + 2;
+  localparam int BIASED_EXP_W_D128 = EXP_CONTINUATION_W_D128 + 2;
+  localparam int BID_SMALL_W_D64 = COEF_CONTINUATION_W_D64 + 3;
+  localparam int BID_SMALL_W_D128 = COEF_CONTINUATION_W_D128 + 3;
+  localparam int BID_LARGE_W_D64 = COEF_CONTINUATION_W_D64 + 1;
+  localparam int BID_LARGE_W_D128 = COEF_CONTINUATION_W_D128 + 1;
+  localparam int BID_COEF_W_D64 = BID_SMALL_W_D64 + 1;
+
+  // DPD declets
+  localparam int DECLET_W = 10;
+  localparam int DECLET_DIGITS = 3;
+  localparam int DECLETS_D64 = (DIGITS_D64 - 1) / DECLET_DIGITS;
+  localparam int DECLETS_D128 = (DIGITS - 1) / DECLET_DIGITS;
 
   // latencies in cycles
   localparam int ISSUE_LAT = 1;
@@ -66,6 +101,9 @@ package vdf_pkg;
 
   // BID converter source select
   localparam int BID_SEL_W = 2;
+
+  // exit distance of the holding line
+  localparam int HOLD_W = $clog2(HOLD_MAX + 1);
 
   // multiplier array and borrowed passes
   localparam int MUL_B_DIGITS = 17;
@@ -95,8 +133,14 @@ package vdf_pkg;
   typedef logic [PROD_DIGITS*4-1:0] prod_t;
   typedef logic [LZ_W-1:0] lz_t;
   typedef logic [BCD_WIDE_DIGITS*4-1:0] bcd_wide_t;
+  typedef logic [3:0] digit_t;
 
   localparam lz_t LZ_ZERO = LZ_W'(DIGITS);
+
+  // combination field codes, and the top two bits of the large form
+  localparam logic [COMBINATION_W-1:0] COMBINATION_NAN = 5'b11111;
+  localparam logic [COMBINATION_W-1:0] COMBINATION_INF = 5'b11110;
+  localparam logic [1:0] COMBINATION_LARGE = 2'b11;
 
   typedef enum logic [OPC_W-1:0] {
     OP_ADD = 6'h00,
@@ -204,6 +248,7 @@ package vdf_pkg;
   localparam logic [INT_W-1:0] SR_RESET = 64'h0;
 
   // compare result bits
+  localparam int CMP_W = 4;
   localparam int CMP_LT = 0;
   localparam int CMP_EQ = 1;
   localparam int CMP_GT = 2;
@@ -222,12 +267,9 @@ package vdf_pkg;
     logic dst_en;
     reg_t dst;
     int_t imm;
-    logic [2:0] hold;
+    logic [HOLD_W-1:0] hold;
     logic illegal;
   } ctl_t;
-
-  // holding-line delay chosen at issue
-  localparam int HOLD_W = $clog2(HOLD_MAX + 1);
 
   // one bit or index per LSQ entry
   typedef logic [LSQ_DEPTH-1:0] lsq_mask_t;
@@ -352,6 +394,24 @@ package vdf_pkg;
   // a stage is dropped when the flush tag is older than its operation
   function automatic logic flushed(logic flush_valid, tag_t flush_tag, tag_t tag);
     return flush_valid && tag_older(flush_tag, tag);
+  endfunction
+
+  // Rounding record with the routing fields of an operation and every other field zero. The
+  // opcode, source format, immediate, hold and illegal fields of the control are not copied.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rnd_t rounding_record(ctl_t ctl, kind_e kind);
+    /* verilator lint_on UNUSEDSIGNAL */
+    rnd_t record;
+    record = '0;
+    record.tag = ctl.tag;
+    record.cb_idx = ctl.cb_idx;
+    record.dst_en = ctl.dst_en;
+    record.dst = ctl.dst;
+    record.kind = kind;
+    record.d128 = ctl.d128;
+    record.bid = ctl.bid;
+    record.rmode = ctl.rmode;
+    return record;
   endfunction
 
   function automatic lz_t lead_zeros(coef_t coef);

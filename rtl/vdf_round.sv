@@ -28,40 +28,55 @@ module vdf_round
   localparam logic [BIN_W-1:0] BIN_TEN_33 = ten_power(DIGITS - 1);
   localparam logic [BIN_W-1:0] BIN_MAX_D128 = ten_power(DIGITS) - 1;
 
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
+  function automatic exp_shift_t saturate(bexp_t value);
+    if (value > bexp_t'(EXP_SHIFT_SAT)) return exp_shift_t'(EXP_SHIFT_SAT);
+    if (value < -bexp_t'(EXP_SHIFT_SAT + 1)) return exp_shift_t'(-EXP_SHIFT_SAT - 1);
+    return exp_shift_t'(value);
   endfunction
 
-  function automatic shift_t saturate(bexp_t value);
-    if (value > bexp_t'(SHIFT_SAT)) return shift_t'(SHIFT_SAT);
-    if (value < -bexp_t'(SHIFT_SAT + 1)) return shift_t'(-SHIFT_SAT - 1);
-    return shift_t'(value);
+  // NaN and infinity images, with the NaN payload in the coefficient continuation
+  function automatic data_t nan_d128(logic sign, logic snan,
+                                     logic [COEF_CONTINUATION_W_D128-1:0] payload);
+    return {sign, COMBINATION_NAN, snan, {(EXP_CONTINUATION_W_D128 - 1) {1'b0}}, payload};
   endfunction
 
-  logic                     align_valid_r;
-  rnd_align_t               align_nxt;
-  rnd_align_t               align_r;
-  logic                     enc_valid_r;
-  rnd_enc_t                 enc_nxt;
-  rnd_enc_t                 enc_r;
-  logic                     out_valid_r;
-  res_t                     out_nxt;
-  res_t                     out_r;
+  function automatic logic [ENCODING_W_D64-1:0] nan_d64(
+      logic sign, logic snan, logic [COEF_CONTINUATION_W_D64-1:0] payload);
+    return {sign, COMBINATION_NAN, snan, {(EXP_CONTINUATION_W_D64 - 1) {1'b0}}, payload};
+  endfunction
+
+  function automatic data_t inf_d128(logic sign);
+    return {sign, COMBINATION_INF, {COMBINATION_LSB_D128{1'b0}}};
+  endfunction
+
+  function automatic logic [ENCODING_W_D64-1:0] inf_d64(logic sign);
+    return {sign, COMBINATION_INF, {COMBINATION_LSB_D64{1'b0}}};
+  endfunction
+
+  logic                           align_valid_r;
+  rnd_align_t                     align_nxt;
+  rnd_align_t                     align_r;
+  logic                           enc_valid_r;
+  rnd_enc_t                       enc_nxt;
+  rnd_enc_t                       enc_r;
+  logic                           out_valid_r;
+  res_t                           out_nxt;
+  res_t                           out_r;
 
   // input class and format
-  logic                     is_nan;
-  logic                     is_inf;
-  logic                     is_finite;
-  logic                     is_zero_cls;
-  rcoef_t                   coef_in;
-  logic                     sticky_in;
-  logic       [COUNT_W-1:0] precision;
-  bexp_t                    exp_in;
-  bexp_t                    pref_in;
-  bexp_t                    qmin;
-  bexp_t                    qmax;
-  bexp_t                    bias;
-  bexp_t                    emax_biased;
+  logic                           is_nan;
+  logic                           is_inf;
+  logic                           is_finite;
+  logic                           is_zero_cls;
+  rcoef_t                         coef_in;
+  logic                           sticky_in;
+  logic       [DIGIT_COUNT_W-1:0] precision;
+  bexp_t                          exp_in;
+  bexp_t                          pref_in;
+  bexp_t                          qmin;
+  bexp_t                          qmax;
+  bexp_t                          bias;
+  bexp_t                          emax_biased;
 
   assign is_nan      = i_rnd.cls == CLS_QNAN || i_rnd.cls == CLS_SNAN;
   assign is_inf      = i_rnd.cls == CLS_INF;
@@ -69,7 +84,7 @@ module vdf_round
   assign is_zero_cls = i_rnd.cls == CLS_ZERO;
   assign coef_in     = is_zero_cls ? '0 : i_rnd.coef;
   assign sticky_in   = i_rnd.sticky && !is_zero_cls;
-  assign precision   = i_rnd.d128 ? COUNT_W'(DIGITS) : COUNT_W'(DIGITS_D64);
+  assign precision   = i_rnd.d128 ? DIGIT_COUNT_W'(DIGITS) : DIGIT_COUNT_W'(DIGITS_D64);
   assign exp_in      = bexp_t'(i_rnd.exp);
   assign pref_in     = bexp_t'(i_rnd.pref_exp);
   assign qmin        = i_rnd.d128 ? bexp_t'(QMIN_D128) : bexp_t'(QMIN_D64);
@@ -81,8 +96,8 @@ module vdf_round
   logic [RND_DIGITS-1:0] digit_nz;
   logic [RND_DIGITS:0] nz_below;
   logic [RND_DIGITS-1:0] nz_above;
-  logic [COUNT_W-1:0] lead_count;
-  logic [COUNT_W-1:0] trail_zeros;
+  logic [DIGIT_COUNT_W-1:0] lead_count;
+  logic [DIGIT_COUNT_W-1:0] trail_zeros;
   logic nonzero;
 
   for (genvar i = 0; i < RND_DIGITS; i++) begin : g_digit_nz
@@ -104,34 +119,34 @@ module vdf_round
     lead_count  = '0;
     trail_zeros = '0;
     for (int i = 0; i < RND_DIGITS; i++) begin
-      if (digit_nz[i] && !nz_above[i]) lead_count = lead_count | COUNT_W'(i + 1);
-      if (digit_nz[i] && !nz_below[i]) trail_zeros = trail_zeros | COUNT_W'(i);
+      if (digit_nz[i] && !nz_above[i]) lead_count = lead_count | DIGIT_COUNT_W'(i + 1);
+      if (digit_nz[i] && !nz_below[i]) trail_zeros = trail_zeros | DIGIT_COUNT_W'(i);
     end
   end
 
   assign nonzero = nz_below[RND_DIGITS] || sticky_in;
 
   // exponent choice
-  shift_t low_shift;
-  shift_t top_shift;
-  shift_t qmin_away;
-  shift_t qmax_away;
-  shift_t pref_away;
-  bexp_t  exp_biased;
-  bexp_t  low_biased;
-  bexp_t  top_biased;
-  bexp_t  pref_biased;
-  logic   exact_ok;
-  logic   pref_out;
-  shift_t lower_shift;
-  shift_t upper_shift;
-  bexp_t  lower_biased;
-  bexp_t  upper_biased;
-  shift_t shift;
-  bexp_t  result_biased;
+  exp_shift_t low_shift;
+  exp_shift_t top_shift;
+  exp_shift_t qmin_away;
+  exp_shift_t qmax_away;
+  exp_shift_t pref_away;
+  bexp_t exp_biased;
+  bexp_t low_biased;
+  bexp_t top_biased;
+  bexp_t pref_biased;
+  logic exact_ok;
+  logic pref_out;
+  exp_shift_t lower_shift;
+  exp_shift_t upper_shift;
+  bexp_t lower_biased;
+  bexp_t upper_biased;
+  exp_shift_t shift;
+  bexp_t result_biased;
 
-  assign low_shift = shift_t'(lead_count) - shift_t'(precision);
-  assign top_shift = shift_t'(trail_zeros);
+  assign low_shift = exp_shift_t'(lead_count) - exp_shift_t'(precision);
+  assign top_shift = exp_shift_t'(trail_zeros);
   assign qmin_away = saturate(qmin - exp_in);
   assign qmax_away = saturate(qmax - exp_in);
   assign pref_away = saturate(pref_in - exp_in);
@@ -197,9 +212,9 @@ module vdf_round
   bcd_t payload;
 
   always_comb begin
-    if (shift < -shift_t'(DIGITS)) align_sel = '0;
-    else if (shift > shift_t'(RND_DIGITS + 1)) align_sel = ALIGN_SEL_W'(ALIGN_DIGITS);
-    else align_sel = ALIGN_SEL_W'(shift + shift_t'(DIGITS));
+    if (shift < -exp_shift_t'(DIGITS)) align_sel = '0;
+    else if (shift > exp_shift_t'(RND_DIGITS + 1)) align_sel = ALIGN_SEL_W'(ALIGN_DIGITS);
+    else align_sel = ALIGN_SEL_W'(shift + exp_shift_t'(DIGITS));
   end
 
   assign window  = {coef_in, {(ALIGN_PAD * 4) {1'b0}}};
@@ -259,7 +274,7 @@ module vdf_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) align_valid_r <= 1'b0;
-    else align_valid_r <= i_valid && !flushed(i_rnd.tag);
+    else align_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_rnd.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -267,12 +282,12 @@ module vdf_round
   end
 
   // rounding direction
-  logic       wide;
-  logic       finite;
-  logic [3:0] round_digit;
-  logic       dropped;
-  logic       round_up;
-  logic       increment;
+  logic   wide;
+  logic   finite;
+  digit_t round_digit;
+  logic   dropped;
+  logic   round_up;
+  logic   increment;
 
   assign wide        = align_r.ctl.d128;
   assign finite      = !align_r.nan && !align_r.infinite;
@@ -302,8 +317,8 @@ module vdf_round
   assign carry[0] = increment;
 
   for (genvar i = 0; i < DIGITS; i++) begin : g_increment
-    logic [3:0] digit;
-    logic       nine;
+    digit_t digit;
+    logic   nine;
     assign digit = align_r.kept[4*i+:4];
     assign nine = digit == 4'd9;
     assign carry[i+1] = carry[i] && nine;
@@ -395,10 +410,10 @@ module vdf_round
 
   // result coefficient and exponent
   bcd_t coef_out;
-  logic [EBITS_D128-1:0] exp_out;
-  logic [3:0] lead_digit;
+  logic [BIASED_EXP_W_D128-1:0] exp_out;
+  digit_t lead_digit;
   logic [1:0] exp_lead;
-  logic [4:0] combination;
+  logic [COMBINATION_W-1:0] combination;
 
   always_comb begin
     if (out_inf || invalid) coef_out = '0;
@@ -406,10 +421,10 @@ module vdf_round
     else coef_out = rounded;
   end
 
-  assign exp_out = EBITS_D128'(out_largest ? emax_r : rounded_biased);
+  assign exp_out = BIASED_EXP_W_D128'(out_largest ? emax_r : rounded_biased);
   assign lead_digit = wide ? coef_out[4*(DIGITS-1)+:4] : coef_out[4*(DIGITS_D64-1)+:4];
-  assign exp_lead = wide ? exp_out[EBITS_D128-1-:2] : exp_out[EBITS_D64-1-:2];
-  assign combination = lead_digit[3] ? {2'b11, exp_lead, lead_digit[0]} :
+  assign exp_lead = wide ? exp_out[BIASED_EXP_W_D128-1-:2] : exp_out[BIASED_EXP_W_D64-1-:2];
+  assign combination = lead_digit[3] ? {COMBINATION_LARGE, exp_lead, lead_digit[0]} :
                                        {exp_lead, lead_digit[2:0]};
 
   // DPD encoding
@@ -419,7 +434,7 @@ module vdf_round
 
   for (genvar i = 0; i < DECLETS_D128; i++) begin : g_declet
     vdf_dpd_encode u_dpd_encode (
-        .i_bcd   (coef_out[12*i+:12]),
+        .i_bcd   (coef_out[4*DECLET_DIGITS*i+:4*DECLET_DIGITS]),
         .o_declet(declet[i])
     );
     assign trailing[DECLET_W*i+:DECLET_W] = declet[i];
@@ -427,18 +442,24 @@ module vdf_round
 
   always_comb begin
     if (wide) begin
-      if (out_nan) dpd_data = {out_sign, 5'b11111, out_snan, 11'b0, trailing};
-      else if (out_inf) dpd_data = {out_sign, 5'b11110, 122'b0};
-      else dpd_data = {out_sign, combination, exp_out[EBITS_D128-3:0], trailing};
+      if (out_nan) dpd_data = nan_d128(out_sign, out_snan, trailing);
+      else if (out_inf) dpd_data = inf_d128(out_sign);
+      else dpd_data = {out_sign, combination, exp_out[EXP_CONTINUATION_W_D128-1:0], trailing};
     end else begin
       dpd_data = '0;
-      if (out_nan)
-        dpd_data[63:0] = {out_sign, 5'b11111, out_snan, 7'b0, trailing[DECLETS_D64*DECLET_W-1:0]};
-      else if (out_inf) dpd_data[63:0] = {out_sign, 5'b11110, 58'b0};
-      else
-        dpd_data[63:0] = {
-          out_sign, combination, exp_out[EBITS_D64-3:0], trailing[DECLETS_D64*DECLET_W-1:0]
+      if (out_nan) begin
+        dpd_data[ENCODING_W_D64-1:0] =
+            nan_d64(out_sign, out_snan, trailing[COEF_CONTINUATION_W_D64-1:0]);
+      end else if (out_inf) begin
+        dpd_data[ENCODING_W_D64-1:0] = inf_d64(out_sign);
+      end else begin
+        dpd_data[ENCODING_W_D64-1:0] = {
+          out_sign,
+          combination,
+          exp_out[EXP_CONTINUATION_W_D64-1:0],
+          trailing[COEF_CONTINUATION_W_D64-1:0]
         };
+      end
     end
   end
 
@@ -485,16 +506,25 @@ module vdf_round
   // The decimal128 coefficient field is left zero here and ORed in by the last stage.
   always_comb begin
     if (wide) begin
-      if (out_nan) bid_data = {out_sign, 5'b11111, out_snan, 121'b0};
-      else if (out_inf) bid_data = {out_sign, 5'b11110, 122'b0};
-      else bid_data = {out_sign, exp_out[EBITS_D128-1:0], {BIN_W{1'b0}}};
+      if (out_nan) bid_data = nan_d128(out_sign, out_snan, '0);
+      else if (out_inf) bid_data = inf_d128(out_sign);
+      else bid_data = {out_sign, exp_out[BIASED_EXP_W_D128-1:0], {BIN_W{1'b0}}};
     end else begin
       bid_data = '0;
-      if (out_nan) bid_data[63:0] = {out_sign, 5'b11111, out_snan, 7'b0, coef_d64[49:0]};
-      else if (out_inf) bid_data[63:0] = {out_sign, 5'b11110, 58'b0};
-      else if (coef_d64[BIN_LOW_W-1])
-        bid_data[63:0] = {out_sign, 2'b11, exp_out[EBITS_D64-1:0], coef_d64[50:0]};
-      else bid_data[63:0] = {out_sign, exp_out[EBITS_D64-1:0], coef_d64[52:0]};
+      if (out_nan) begin
+        bid_data[ENCODING_W_D64-1:0] =
+            nan_d64(out_sign, out_snan, coef_d64[COEF_CONTINUATION_W_D64-1:0]);
+      end else if (out_inf) begin
+        bid_data[ENCODING_W_D64-1:0] = inf_d64(out_sign);
+      end else if (coef_d64[BIN_LOW_W-1]) begin
+        bid_data[ENCODING_W_D64-1:0] = {
+          out_sign, COMBINATION_LARGE, exp_out[BIASED_EXP_W_D64-1:0], coef_d64[BID_LARGE_W_D64-1:0]
+        };
+      end else begin
+        bid_data[ENCODING_W_D64-1:0] = {
+          out_sign, exp_out[BIASED_EXP_W_D64-1:0], coef_d64[BID_SMALL_W_D64-1:0]
+        };
+      end
     end
   end
 
@@ -538,7 +568,8 @@ module vdf_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) enc_valid_r <= 1'b0;
-    else enc_valid_r <= align_valid_r && wide && !flushed(align_r.ctl.tag);
+    else
+      enc_valid_r <= align_valid_r && wide && !flushed(i_flush_valid, i_flush_tag, align_r.ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -594,7 +625,8 @@ module vdf_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
-    else out_valid_r <= (last_d128 || last_d64) && !flushed(out_nxt.tag);
+    else
+      out_valid_r <= (last_d128 || last_d64) && !flushed(i_flush_valid, i_flush_tag, out_nxt.tag);
   end
 
   always_ff @(posedge i_clk) begin

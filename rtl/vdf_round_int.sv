@@ -19,7 +19,6 @@ module vdf_round_int
     output logic   o_negate
 );
 
-
   // largest magnitudes, in BCD
   localparam bcd_t UNSIGNED_MAX = bcd_t'(80'h18446744073709551615);
   localparam bcd_t SIGNED_POSITIVE_MAX = bcd_t'(76'h9223372036854775807);
@@ -28,8 +27,8 @@ module vdf_round_int
   localparam int_t UNSIGNED_INVALID = '0;
   localparam int_t SIGNED_INVALID = {1'b1, {(INT_W - 1) {1'b0}}};
 
-  localparam logic [3:0] SIGN_PLUS = 4'hc;
-  localparam logic [3:0] SIGN_MINUS = 4'hd;
+  localparam logic [PACKED_SIGN_W-1:0] SIGN_PLUS = 4'hc;
+  localparam logic [PACKED_SIGN_W-1:0] SIGN_MINUS = 4'hd;
 
   // range of the rounded magnitude
   bcd_t limit;

@@ -3,26 +3,20 @@ package vdf_round_pkg;
   import vdf_pkg::*;
 
   // alignment widths
-  localparam int SHIFT_W = 8;
-  localparam int SHIFT_SAT = 63;
-  localparam int COUNT_W = 6;
+  localparam int EXP_SHIFT_W = 8;
+  localparam int EXP_SHIFT_SAT = 63;
   localparam int ALIGN_PAD = DIGITS + 1;
   localparam int ALIGN_DIGITS = RND_DIGITS + ALIGN_PAD;
   localparam int ALIGN_SEL_W = 7;
   localparam int BEXP_W = EXP_W + 2;
 
-  // encoding widths
-  localparam int DECLETS_D64 = (DIGITS_D64 - 1) / 3;
-  localparam int DECLETS_D128 = (DIGITS - 1) / 3;
-  localparam int DECLET_W = 10;
+  // binary coefficient of the BID encoder, whose low digits give the decimal64 coefficient
   localparam int BIN_LOW_DIGITS = DIGITS_D64;
-  localparam int BIN_LOW_W = 54;
+  localparam int BIN_LOW_W = BID_COEF_W_D64;
   localparam int BIN_HIGH_W = 60;
   localparam int BIN_W = BID_COEF_W_D128;
-  localparam int EBITS_D64 = 10;
-  localparam int EBITS_D128 = 14;
 
-  typedef logic signed [SHIFT_W-1:0] shift_t;
+  typedef logic signed [EXP_SHIFT_W-1:0] exp_shift_t;
   typedef logic signed [BEXP_W-1:0] bexp_t;
   typedef logic [DIGITS*4-1:0] bcd_t;
 
@@ -77,7 +71,7 @@ package vdf_round_pkg;
     logic tiny;
     logic invalid;
     bcd_t kept;
-    logic [3:0] round_digit;
+    digit_t round_digit;
     logic sticky;
     bexp_t bexp;
     logic int_unsigned;

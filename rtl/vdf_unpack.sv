@@ -1,22 +1,18 @@
 module vdf_unpack
   import vdf_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_flush_valid,
-    input  tag_t                i_flush_tag,
-    input  logic                i_valid,
-    input  ctl_t                i_ctl,
-    input  data_t [NUM_SRC-1:0] i_opnd,
-    input  logic                i_bid_en,
-    input  logic  [        1:0] i_bid_sel,
-    output logic                o_valid,
-    output upk_t                o_upk
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_flush_valid,
+    input  tag_t                  i_flush_tag,
+    input  logic                  i_valid,
+    input  ctl_t                  i_ctl,
+    input  data_t [  NUM_SRC-1:0] i_opnd,
+    input  logic                  i_bid_en,
+    input  logic  [BID_SEL_W-1:0] i_bid_sel,
+    output logic                  o_valid,
+    output upk_t                  o_upk
 );
-
-  function automatic logic flushed(tag_t tag);
-    return i_flush_valid && tag_older(i_flush_tag, tag);
-  endfunction
 
   function automatic logic integer_op(opcode_e op);
     return op == OP_CVT_FROM_S64 || op == OP_CVT_FROM_U64;
@@ -29,7 +25,7 @@ module vdf_unpack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
-    else s1_valid_r <= i_valid && !flushed(i_ctl.tag);
+    else s1_valid_r <= i_valid && !flushed(i_flush_valid, i_flush_tag, i_ctl.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -88,7 +84,7 @@ module vdf_unpack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
-    else out_valid_r <= s1_valid_r && !flushed(s1_ctl_r.tag);
+    else out_valid_r <= s1_valid_r && !flushed(i_flush_valid, i_flush_tag, s1_ctl_r.tag);
   end
 
   always_ff @(posedge i_clk) begin
@@ -141,7 +137,7 @@ module vdf_unpack
     out_reads   = out_ctl_r.illegal ? '0 : op_sources(out_ctl_r.op);
     for (int k = 0; k < NUM_SRC; k++) begin
       s1_from_held[k] = s1_ctl_r.src_d128 && s1_ctl_r.src_bid && !s1_integer && s1_reads[k]
-          && !(converted_r && converted_sel_r == 2'(k));
+          && !(converted_r && converted_sel_r == BID_SEL_W'(k));
     end
   end
 
@@ -163,7 +159,7 @@ module vdf_unpack
 
   a_integer_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && in_integer |-> i_bid_en && i_bid_sel == 2'd0);
+    i_valid && in_integer |-> i_bid_en && i_bid_sel == '0);
 
   a_last_source_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

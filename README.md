@@ -161,7 +161,7 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 | vdf_elem_glue | 1 | 9,715 | 530 | 47 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. vdf_lsq ran on commit 010bf5f and is routed, but misses setup at the slow corner (see the known issues). The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. vdf_lsq ran on commit 010bf5f and is routed, but misses setup at the slow corner (see the known issues). The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once. The code-review clean-up from commit ffb0d2d on moved shared helpers and constants into the packages and split vdf_add, after all of these runs. Against commit ffb0d2d, `make synth-<partition>` gives the same netlist for vdf_cvt, vdf_hold, vdf_round, vdf_unpack_lane and vdf_unpack_convert, compared after dropping comments and attributes. vdf_div gives a different netlist, and moving `lead_zeros` alone into vdf_pkg already changes it. Yosys's `equiv_simple` and `equiv_induct` on the flattened RTL, with registers matched by name, prove vdf_add, vdf_cvt, vdf_div, vdf_hold, vdf_round, vdf_unpack and vdf_mul_sum equivalent to commit ffb0d2d, and likewise vdf_mul_array with its sub-trees as black boxes and vdf_mul with its array and sum as black boxes. vdf_add, which now holds two sub-modules, and the other partitions have not been synthesized again, and commit ffb0d2d has not been compared with the commits of the layouts.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -208,7 +208,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` takes 1,649 s (27.5 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit e8b5f54 with four or five layout jobs running beside it (load average 10 to 22): lint 25 s, elab 34 s, test 584 s, coverage 4 s, formal 81 s, formal-sim 15 s, mutants 374 s and accuracy 532 s. Restricted to 2 cores (`taskset`), it took 2,901 s (48.4 minutes) in a fresh clone with an empty HOME on commit c610f07, whose RTL is that of this tree and whose testbench lacks `top_edges`, the six tests on added seeds, the repeated batch of `ctrl_illegal` and the remainder rule of the top-level core model, beside three layout jobs on the other six cores (load average 15 to 18): lint 26 s, elab 36 s, test 677 s, coverage 3 s, formal 106 s, formal-sim 26 s, mutants 1,036 s and accuracy 991 s. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
-- The RTL repeats some helpers and constants across modules instead of taking them from a package (`flushed`, `lead_zeros`, `nines_complement`, `B_DIGITS`, `PACKED_LOW_DIGITS`), `COUNT_W` and `SHIFT_W` have different values in different packages, the hold width, the BID select width and the field positions of the encodings are written as literals in places, and vdf_add and vdf_elem hold about 660 lines of logic each, above the 600 at which a module is split. None of this changes a result, and it is left so that the laid-out partitions keep their sources.
+- vdf_hold, vdf_issue, vdf_lsq and vdf_reserve write the flush test inline instead of calling `flushed` of vdf_pkg. In vdf_hold the call changes the netlist that `make synth-vdf_hold` gives, although not its logic, and vdf_issue and vdf_lsq were being laid out again when the other modules changed. None of this changes a result.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress, because a remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The top-level testbench sees the value of an elementary result only in its register write at commit, because the report carries no value and the unit may give any of three results. The reports of operations that read such a result are therefore checked at that commit, not when they arrive.
