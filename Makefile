@@ -187,6 +187,20 @@ pnr-timing-%:
 	VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef $(STA_ENV) \
 	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
 
+# the netlist of make synth-<partition> must match that of GOLD_SYNTH, the synthesis folder of the commit laid out,
+# once comments, attributes and blank lines are dropped, or else be proved equivalent with the flops matched by name
+GOLD_NETLIST = $(GOLD_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+NETLIST_TEXT = perl -0777 -pe 's{/\*.*?\*/}{}gs; s{\(\*.*?\*\)}{}gs; s{[ \t]+$$}{}mg; s{^\n}{}mg' $(1)
+netlist-check-%: | $(BUILD)
+	test -n "$(GOLD_SYNTH)"
+	mkdir -p $(BUILD)/equiv/$*
+	$(call NETLIST_TEXT,$(call GOLD_NETLIST,$*)) > $(BUILD)/equiv/$*/gold.v
+	$(call NETLIST_TEXT,$(call SYNTH_NETLIST,$*)) > $(BUILD)/equiv/$*/gate.v
+	if cmp -s $(BUILD)/equiv/$*/gold.v $(BUILD)/equiv/$*/gate.v; then echo "$*: same netlist"; else \
+	  VDF_LIBS="$(SLOW_LIBS)" VDF_DESIGN=$* VDF_GOLD=$(call GOLD_NETLIST,$*) VDF_GATE=$(call SYNTH_NETLIST,$*) \
+	  VDF_WORK=$(BUILD)/equiv/$* yosys -q -l $(BUILD)/equiv/$*/equiv.log -c $(ROOT)/syn/netlist_equiv.tcl && \
+	  echo "$*: equivalent"; fi
+
 # gate-level checks on the netlists of make synth; GATE_SYNTH may list further synthesis folders, searched in order
 GATE_SYNTH ?= $(BUILD)/synth
 gate: | $(BUILD)
