@@ -192,7 +192,7 @@ pnr-timing-%:
 GOLD_NETLIST = $(GOLD_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 NETLIST_TEXT = perl -0777 -pe 's{/\*.*?\*/}{}gs; s{\(\*.*?\*\)}{}gs; s{[ \t]+$$}{}mg; s{^\n}{}mg' $(1)
 netlist-check-%: | $(BUILD)
-	test -n "$(GOLD_SYNTH)"
+	test -n "$(GOLD_SYNTH)" -a -f $(call GOLD_NETLIST,$*) -a -f $(call SYNTH_NETLIST,$*)
 	mkdir -p $(BUILD)/equiv/$*
 	$(call NETLIST_TEXT,$(call GOLD_NETLIST,$*)) > $(BUILD)/equiv/$*/gold.v
 	$(call NETLIST_TEXT,$(call SYNTH_NETLIST,$*)) > $(BUILD)/equiv/$*/gate.v
