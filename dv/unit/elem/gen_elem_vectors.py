@@ -24,6 +24,10 @@ COLUMN_CASES = [
     (1, 1, -29, 1422306646480112097018173950630098), (1, 1, -32, 8737826984930083095899201063690106),
     (1, 1, -33, 4584884774695143772590783996441055),
 ]
+# exp arguments whose k estimate folds a column of 50 or 51. The leading digits put a sum of 44 or
+# 45 on the column that the bias of a negative x raises by 6, at an adjusted exponent of 3 or 4.
+# Entries are (d128, sign, exponent, coefficient).
+ESTIMATE_CASES = [(1, 1, -2, 132597), (1, 1, -2, 139599), (1, 1, -1, 113259), (1, 1, -1, 113289)]
 
 
 def bcd(value):
@@ -197,7 +201,7 @@ def main():
                 for cycle in range(sweep):
                     lines.append(line_for(op, d128, 0, *case, flush_at=cycle))
             holds += [0] * (len(lines) - len(holds))
-    for number, (d128, sign, exponent, coef) in enumerate(COLUMN_CASES):
+    for number, (d128, sign, exponent, coef) in enumerate(COLUMN_CASES + ESTIMATE_CASES):
         lines.append(line_for("exp", d128, number % 5, sign, CLS_FINITE, exponent, coef))
     holds += [0] * (len(lines) - len(holds))
     for d128 in (0, 1):
