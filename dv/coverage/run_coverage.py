@@ -66,13 +66,15 @@ def read_rtl():
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
 
+# a column names one arm where a line holds several of the same kind, as in a chain of ?:
 def parse_span(text):
-    match = re.fullmatch(r"(\d+)(?:-(\d+))?(?:\s+(\w+))?", text)
+    match = re.fullmatch(r"(\d+)(?::(\d+)|-(\d+))?(?:\s+(\w+))?", text)
     if not match:
         return None
     first = int(match.group(1))
-    last = int(match.group(2) or first)
-    return first, last, match.group(3)
+    last = int(match.group(3) or first)
+    column = int(match.group(2)) if match.group(2) else None
+    return first, last, match.group(4), column
 
 
 def read_exclusions(rtl):
@@ -96,8 +98,12 @@ def read_exclusions(rtl):
         if parsed[2] and parsed[2] not in ARM_KINDS:
             errors.append(f"{where}: unknown arm kind '{parsed[2]}'")
             continue
+        if parsed[3] is not None and not parsed[2]:
+            errors.append(f"{where}: a column needs an arm kind")
+            continue
         exclusions.append({"where": where, "file": name, "first": parsed[0], "last": parsed[1],
-                           "kind": parsed[2], "reason": reason, "lines": 0, "arms": 0})
+                           "kind": parsed[2], "column": parsed[3], "reason": reason, "lines": 0,
+                           "arms": 0})
     return exclusions, errors
 
 
@@ -248,8 +254,10 @@ def apply_exclusions(lines, arms, exclusions):
             for line in [line for line in lines[name] if first <= line <= last]:
                 del lines[name][line]
                 exclusion["lines"] += 1
+        column = exclusion["column"]
         for key in [key for key in arms[name]
-                    if first <= key[0] <= last and (kind is None or key[3] == kind)]:
+                    if first <= key[0] <= last and (kind is None or key[3] == kind)
+                    and (column is None or key[1] == column)]:
             del arms[name][key]
             exclusion["arms"] += 1
 
