@@ -93,7 +93,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | ln and log10, cycles in vdf_elem | at most 48, 100 | 43, 61 | `make test` (top_elem_latency) |
 | exp, 10^x, ln and log10 among FMA, decimal128 multiply and mixed streams, cycles in vdf_elem (worst) | at most 48, 100 | exp and 10^x 39, 58; ln and log10 43, 61 | `make test` (top_elem_contention) |
 | exp, 10^x, ln and log10 with multiplies and adds placed where the booking rules make passes and the result wait longest, every alignment, cycles in vdf_elem (worst) | at most 48, 100 | exp and 10^x 39, 58; exp with \|x\| < 1 28, 46; ln and log10 43, 61 (before the booking change, 55 and 60 in decimal64) | `make test` (top_elem_worst) |
-| exp and 10^x, ln and log10, cycles in vdf_elem in every top-level test (worst) | at most 39, 58 and 43, 61 (interface manual) | 39, 58 and 43, 61 over the 16 tests that issue them, `top_stress` among them | `make test` (every top_* test) |
+| exp and 10^x, ln and log10, cycles in vdf_elem in every top-level test (worst) | at most 39, 58 and 43, 61 (interface manual) | 39, 58 and 43, 61 over the 23 tests that issue them, `top_stress` among them | `make test` (every top_* test) |
 | conversions, cycles in vdf_cvt | 3 | 3 | `make test` (top_cvt_latency) |
 | conversions, dispatch to report | 9, 10 (interface manual) | 9, 10, and 10 for every to-integer conversion | `make test` (top_cvt_latency) |
 | decimal64 adds with one load per cycle | 1 per cycle | 1.000 | `make test` (top_throughput) |
@@ -103,15 +103,15 @@ The run fails when a result is not faithful, when an exact or special result dif
 | elementary functions, decimal64 | faithful, 99.9% correctly rounded | 195,580 rounded results, all correctly rounded and none unfaithful; 4,420 exact and special arguments, none wrong | `make accuracy` |
 | elementary functions, decimal128 | faithful, 99.9% correctly rounded | 49,337 rounded results, all correctly rounded and none unfaithful; 663 exact and special arguments, none wrong | `make accuracy` |
 | reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
-| RTL line and branch coverage over every test, counted from the first release of reset, after 52 listed exclusions (1,321 lines and 1,130 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,777 of 2,777), 100% (1,321 of 1,321) | `make coverage` |
-| cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 | `make coverage` |
+| RTL line and branch coverage over every test, counted from the first release of reset, after 55 listed exclusions (1,151 lines and 947 branch arms, most of them the generated constant tables) | 90%, 90% | 100% (2,858 of 2,858), 100% (1,357 of 1,357) on commit 15ba622 | `make coverage` |
+| cover points of the top level (flush against each pipe, full queues, both commit lanes, divide and elementary requests together, inexact results per direction and format, every trap cause) | every point hit | 46 of 46 on commit 15ba622 | `make coverage` |
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | every entry commits or is flushed within 15 cycles of allocation when results arrive within 6 cycles and a ready head commits within 3 (k-induction, depth 4) | `make formal` |
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
 | issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 8,943 issues in vdf_issue beside 5,918 loads and stores, no assertion failed | `make formal-sim` |
 | whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 248 s | `make gate` (netlists of commit 47c2d8a) |
-| mutants (deliberate test bugs), 68 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round and vdf_lsq (none in vdf_hold, vdf_retire or vdf_top), each draw half from control and half from datapath files except the draw over the older-load lookup, which added control lines only | every mutant caught or proved equivalent, at most two waived | 64 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71). The 20 rows of vdf_issue, vdf_reserve, vdf_operand_select and vdf_lsq ran with the planted bug P01, which was caught, on commit 4e57d77 in 550 s with 2 jobs. The other 48 rows ran in the last run of the whole table, before the shared helpers moved into vdf_pkg | `make mutants` |
+| mutants (deliberate test bugs), 68 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round and vdf_lsq (none in vdf_hold, vdf_retire or vdf_top), each draw half from control and half from datapath files except the draw over the older-load lookup, which added control lines only | every mutant caught or proved equivalent, at most two waived | 64 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71), and both planted bugs (P01, P02) caught, in one run of the whole table on commit aa371ed in 1,717 s with 3 jobs, on a machine without ccache | `make mutants` |
 
 ### Synthesis
 
@@ -194,13 +194,13 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format, a remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1). Without it the drawn remainders of that test reach 22 and 40 cycles.
 - `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane, vdf_glue, vdf_issue, vdf_unpack_glue, vdf_div, vdf_elem_final, vdf_regfile_slice, vdf_elem_glue, vdf_elem_log, vdf_mul_subtree, vdf_elem_prod, vdf_mul_sum and vdf_unpack_convert, each routed with no DRC violation and no negative slack at either corner. vdf_mul_glue, vdf_retire_glue and vdf_elem_iter have not been laid out to the end, because a partition of 10,000 to 35,000 cells takes half an hour to four hours here and at most three fit in memory at once. Their best figures are the synthesis slacks of the tables above, each met at both corners.
 - vdf_lsq, laid out on commit 010bf5f, is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 8 ps (44 ps in total over 14 outputs) on the paths from `i_src_tag` through the tag-age compare of each entry and the search for the youngest older load to `o_lsq_sb`. These paths run from port to port, so the SDC of `make synth` leaves them 40% of the period after the input and output delays, and a partition must close alone. The lookup now compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see Operand select in the microarchitecture manual). `make synth-vdf_lsq` gives a worst setup slack of +285 ps at the slow corner after the change and +112 ps before, and `make synth-vdf_issue` +393 ps after and +445 ps before. The synthesis table above and the whole-block figures predate the change, and vdf_lsq has not been laid out again.
-- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate of W against its digits and carry bits. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq. All six come from control files, because that change added no datapath line.
+- Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. When the helpers moved into the packages and vdf_add and vdf_elem were split, 47 rows moved with their statements and none left the table. M16, M22, M29 and M30 now mutate vdf_add_special, M65 vdf_elem_reduce and M73 vdf_elem_types_pkg. Where the move rewrote a statement, its row applies the same fault to the new text (M16, M17, M22, M28, M29, M39, M65 and M73). M65 flipped the compare of the state register with the decode state, which now sits on a port connection of vdf_elem_reduce, so the row negates the load condition `i_decode` there instead. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 sets the first carry of the leading-digit sum of W. It survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate against its digits and carry bits. The sum is now a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules, and that assertion still catches it first. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq. All six come from control files, because that change added no datapath line.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue, and no result is affected.
 - A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes, which also go unused when the argument needs fewer passes.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves, because the LSQ allocates entries at its tail in program order and counts them from its head, which stays on the oldest entry that has not left.
-- Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Two arms of vdf_elem are excluded as unreached in operation, each with its argument.
+- Coverage is Verilator's line coverage, counted from the first release of reset. Verilator 5.052 places no points in packages or in continuous assignments without `?:`, never counts an arm that ends in `return`, and increments the counters of some combinational blocks only in their time-0 evaluation, so those blocks, the generated tables and the constant functions are excluded (`dv/coverage/exclusions.txt` gives each exclusion and its reason). Three arms of vdf_elem are excluded as unreached in operation, each with its argument.
 - Under roundTiesToEven an elementary result can round to the neighbour of the correctly rounded one when the exact value lies within 7e-6 ulp of a midpoint, the error bound of vdf_elem that the microarchitecture manual derives (*Elementary function numerics*, *Error bounds*). `make accuracy` finds no such result, but `unit_elem` run on fresh vector seeds found two, both decimal128 exp of small negative arguments, where exp lies next to a midpoint: exp(-97E-17) returned 9999999999999990300000000000004705E-34 for 9999999999999990300000000000004704E-34, and exp(-5E-17) returned 9999999999999999500000000000000013E-34 for 9999999999999999500000000000000012E-34. Both results are faithful.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level, because every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters it by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
