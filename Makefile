@@ -197,7 +197,8 @@ pnr-timing-%:
 	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
 
 # the netlist of make synth-<partition> must match that of GOLD_SYNTH, the synthesis folder of the commit laid out,
-# once comments, attributes and blank lines are dropped, or else be proved equivalent with the flops matched by name
+# once comments, attributes and blank lines are dropped, or else be proved equivalent with the flops matched by name;
+# NETLIST_MAP, by default syn/netlist_map/<partition>.map when it exists, renames numbered registers and glue ports
 GOLD_NETLIST = $(GOLD_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 NETLIST_TEXT = perl -0777 -pe 's{/\*.*?\*/}{}gs; s{\(\*.*?\*\)}{}gs; s{[ \t]+$$}{}mg; s{^\n}{}mg' $(1)
 netlist-check-%: | $(BUILD)
@@ -207,7 +208,8 @@ netlist-check-%: | $(BUILD)
 	$(call NETLIST_TEXT,$(call SYNTH_NETLIST,$*)) > $(BUILD)/equiv/$*/gate.v
 	if cmp -s $(BUILD)/equiv/$*/gold.v $(BUILD)/equiv/$*/gate.v; then echo "$*: same netlist"; else \
 	  VDF_LIBS="$(SLOW_LIBS)" VDF_DESIGN=$* VDF_GOLD=$(call GOLD_NETLIST,$*) VDF_GATE=$(call SYNTH_NETLIST,$*) \
-	  VDF_WORK=$(BUILD)/equiv/$* yosys -q -l $(BUILD)/equiv/$*/equiv.log -c $(ROOT)/syn/netlist_equiv.tcl && \
+	  VDF_MAP=$(or $(NETLIST_MAP),$(wildcard $(ROOT)/syn/netlist_map/$*.map)) VDF_WORK=$(BUILD)/equiv/$* \
+	  yosys -q -l $(BUILD)/equiv/$*/equiv.log -c $(ROOT)/syn/netlist_equiv.tcl && \
 	  echo "$*: equivalent"; fi
 
 # gate-level checks on the netlists of make synth; GATE_SYNTH may list further synthesis folders, searched in order

@@ -25,6 +25,44 @@ proc selected {args} {
   return $objects
 }
 
+# The map renames registers and ports of the gate netlist to those of the gold one, one line each
+# (register <gate> <gold> or port <gate> <gold>), for the names that Yosys numbers. Every register line
+# must name a register of both netlists or of neither, so a stale map fails, and the port lines must
+# permute the ports they name.
+array set renamed {}
+set targets {}
+set ports {}
+if {[info exists ::env(VDF_MAP)] && $::env(VDF_MAP) ne ""} {
+  set handle [open $::env(VDF_MAP)]
+  foreach line [split [read $handle] "\n"] {
+    regsub {#.*} $line {} line
+    if {[string trim $line] eq ""} {
+      continue
+    }
+    if {![regexp {^\s*(register|port)\s+(\S+)\s+(\S+)\s*$} $line match kind gate gold]} {
+      error "$::env(VDF_MAP): cannot parse \"$line\""
+    }
+    if {$kind eq "port"} {
+      lappend ports $gate $gold
+      continue
+    }
+    if {[info exists renamed($gate)] || $gold in $targets} {
+      error "$::env(VDF_MAP): $gate or $gold is named twice"
+    }
+    set renamed($gate) $gold
+    lappend targets $gold
+  }
+  close $handle
+  if {[array size renamed] == 0 && $ports eq {}} {
+    error "$::env(VDF_MAP): no register or port"
+  }
+  set from [lsort [dict keys $ports]]
+  if {[llength $from] * 2 != [llength $ports] || $from ne [lsort [dict values $ports]]} {
+    error "$::env(VDF_MAP): the port lines are no permutation"
+  }
+}
+array set used {}
+
 foreach side {gold gate} {
   design -reset
   foreach lib $::env(VDF_LIBS) {
@@ -41,13 +79,40 @@ foreach side {gold gate} {
   hierarchy -top $::env(VDF_DESIGN)
   opt_clean
 
+  yosys cd $::env(VDF_DESIGN)
+
+  # the ports go through temporary names, because the pairs may form cycles
+  foreach {gate gold} $ports {
+    select -assert-count 1 x:[expr {$side eq "gate" ? $gate : $gold}]
+  }
+  if {$side eq "gate"} {
+    set index 0
+    foreach {gate gold} $ports {
+      yosys rename $gate vdf_map_$index
+      incr index
+    }
+    set index 0
+    foreach {gate gold} $ports {
+      yosys rename vdf_map_$index $gold
+      incr index
+    }
+  }
+
   # every flop becomes an input for each output pin and an output for each input pin
   set registers($side) {}
-  yosys cd $::env(VDF_DESIGN)
   foreach flop [selected {*}$sequential] {
     set name [lindex [split $flop /] 1]
     regsub {\$_[A-Z0-9_]+_$} $name {} register
+    if {$side eq "gate" && [regexp {^(.*?)(\[\d+\])?$} $register match base bit]
+        && [info exists renamed($base)]} {
+      set register $renamed($base)$bit
+      set used($base) 1
+    }
     set register [string map {[ ( ] )} $register]
+    if {[info exists taken($side,$register)]} {
+      error "$::env(VDF_DESIGN): two flops of the $side netlist are named $register"
+    }
+    set taken($side,$register) 1
     lappend registers($side) $register
     yosys rename $name flop:$register
   }
@@ -58,6 +123,19 @@ foreach side {gold gate} {
 
   yosys rename $::env(VDF_DESIGN) $side
   design -stash $side
+}
+
+# a register that synthesis removed must be missing from both netlists
+foreach {gate gold} [array get renamed] {
+  set pattern [string map {[ ( ] )} $gold]
+  set found [expr {[lsearch -exact $registers(gold) $pattern] >= 0
+                   || [lsearch -glob $registers(gold) "${pattern}(*)"] >= 0}]
+  if {[info exists used($gate)] != $found} {
+    error "$::env(VDF_MAP): $gate or $gold is no register of its netlist"
+  }
+}
+if {[array size renamed] > 0 && [array size used] == 0} {
+  error "$::env(VDF_MAP): no register of the gate netlist is renamed"
 }
 
 # A flop of one side alone has its inputs dropped and its outputs left free on both sides, which can
