@@ -87,6 +87,7 @@ module vdf_add
   cls_e s1_cls_nxt;
   logic s1_sign_nxt;
   flags_t s1_flags_nxt;
+  logic s1_invalid_nxt;
   logic s1_fixed_nxt;
   logic s1_quiet_nxt;
   logic s1_keep_nxt;
@@ -124,7 +125,7 @@ module vdf_add
       .o_known      (s1_known_nxt),
       .o_cls        (s1_cls_nxt),
       .o_sign       (s1_sign_nxt),
-      .o_flags      (s1_flags_nxt),
+      .o_invalid    (s1_invalid_nxt),
       .o_fixed      (s1_fixed_nxt),
       .o_quiet      (s1_quiet_nxt),
       .o_keep       (s1_keep_nxt),
@@ -136,6 +137,13 @@ module vdf_add
       .o_b_inf      (b_inf),
       .o_b_sign_eff (b_sign_eff)
   );
+
+  // Only the invalid flag crosses the port, so that the other flags of stage 1 stay constant
+  // when synthesis keeps vdf_add_special as a module of its own.
+  always_comb begin
+    s1_flags_nxt = '0;
+    s1_flags_nxt[FLAG_INVALID] = s1_invalid_nxt;
+  end
 
   // datapath operands
   always_comb begin

@@ -3,31 +3,31 @@ module vdf_add_special
 (
     // only the opcode, the illegal flag, the format and the immediate are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctl_t   i_ctl,
+    input  ctl_t  i_ctl,
     // the coefficients and the non-canonical flags do not decide a special result
-    input  dec_t   i_a,
-    input  dec_t   i_b,
+    input  dec_t  i_a,
+    input  dec_t  i_b,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic   i_a_is_hi,
-    output kind_e  o_kind,
-    output logic   o_arith,
-    output logic   o_cmp_mode,
-    output logic   o_cmp,
-    output logic   o_min,
-    output logic   o_known,
-    output cls_e   o_cls,
-    output logic   o_sign,
-    output flags_t o_flags,
-    output logic   o_fixed,
-    output logic   o_quiet,
-    output logic   o_keep,
-    output exp_t   o_pref,
-    output logic   o_unordered,
-    output logic   o_pass_from_b,
-    output logic   o_pass_zero,
-    output logic   o_a_inf,
-    output logic   o_b_inf,
-    output logic   o_b_sign_eff
+    input  logic  i_a_is_hi,
+    output kind_e o_kind,
+    output logic  o_arith,
+    output logic  o_cmp_mode,
+    output logic  o_cmp,
+    output logic  o_min,
+    output logic  o_known,
+    output cls_e  o_cls,
+    output logic  o_sign,
+    output logic  o_invalid,
+    output logic  o_fixed,
+    output logic  o_quiet,
+    output logic  o_keep,
+    output exp_t  o_pref,
+    output logic  o_unordered,
+    output logic  o_pass_from_b,
+    output logic  o_pass_zero,
+    output logic  o_a_inf,
+    output logic  o_b_inf,
+    output logic  o_b_sign_eff
 );
 
   // operation decode
@@ -97,7 +97,7 @@ module vdf_add_special
     o_known = 1'b0;
     o_cls = CLS_FINITE;
     o_sign = i_a.sign;
-    o_flags = '0;
+    o_invalid = 1'b0;
     o_fixed = 1'b0;
     o_quiet = 1'b0;
     o_keep = 1'b0;
@@ -114,7 +114,7 @@ module vdf_add_special
         o_known = 1'b1;
         o_cls = CLS_QNAN;
         o_sign = 1'b0;
-        o_flags[FLAG_INVALID] = 1'b1;
+        o_invalid = 1'b1;
         o_pass_zero = 1'b1;
       end else if (o_a_inf || o_b_inf) begin
         o_known = 1'b1;
@@ -128,7 +128,7 @@ module vdf_add_special
     end else if (o_cmp) begin
       if (any_nan) begin
         o_unordered = 1'b1;
-        o_flags[FLAG_INVALID] = op == OP_CMPS || any_snan;
+        o_invalid   = op == OP_CMPS || any_snan;
       end else begin
         o_cmp_mode = 1'b1;
       end
@@ -164,7 +164,7 @@ module vdf_add_special
         o_known = 1'b1;
         o_cls = CLS_QNAN;
         o_sign = 1'b0;
-        o_flags[FLAG_INVALID] = 1'b1;
+        o_invalid = 1'b1;
         o_pass_zero = 1'b1;
       end else begin
         o_fixed = 1'b1;
@@ -177,7 +177,7 @@ module vdf_add_special
         o_known = 1'b1;
         o_cls = CLS_QNAN;
         o_sign = 1'b0;
-        o_flags[FLAG_INVALID] = 1'b1;
+        o_invalid = 1'b1;
         o_pass_zero = 1'b1;
       end else begin
         o_fixed = 1'b1;
@@ -208,7 +208,7 @@ module vdf_add_special
     if (o_known && !o_pass_zero && (o_pass_from_b ? b_nan : a_nan)) begin
       o_cls = o_pass_from_b ? i_b.cls : i_a.cls;
       if (!op_sign) o_sign = o_pass_from_b ? i_b.sign : i_a.sign;
-      o_flags[FLAG_INVALID] = !op_sign && any_snan;
+      o_invalid = !op_sign && any_snan;
     end else if (o_pass_from_b) begin
       o_sign = i_b.sign;
     end
