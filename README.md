@@ -111,7 +111,7 @@ The run fails when a result is not faithful, when an exact or special result dif
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
 | issue bound in vdf_issue | proved | the head issues within 87 cycles and every accepted operation within 703, when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request (k-induction, depth 20 and 1) | `make formal` |
 | proved properties as concurrent assertions | pass | 20,000 random cycles each: 8,189 commits in vdf_retire, 8,943 issues in vdf_issue beside 5,918 loads and stores, no assertion failed | `make formal-sim` |
-| whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught; 248 s | `make gate` (netlists of commit 47c2d8a) |
+| whole-block netlist from X through one reset cycle, then 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure | every control output known, every result as the reference model | 7,296 output checks and 128 result checks passed, 0 failed, every paired dispatch, flush, trap and held store sent; the same run without reset is caught | `make gate` (netlists of the RTL of commit 5c489ba) |
 | mutants (deliberate test bugs), 68 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round and vdf_lsq (none in vdf_hold, vdf_retire or vdf_top), each draw half from control and half from datapath files except the draw over the older-load lookup, which added control lines only | every mutant caught or proved equivalent, at most two waived | 64 caught by their tests, 2 proved equivalent with eqy (M19, M66), 2 waived (M56, M71), and both planted bugs (P01, P02) caught, in one run of the whole table on commit aa371ed in 1,717 s with 3 jobs, on a machine without ccache | `make mutants` |
 
 ### Synthesis
@@ -120,26 +120,26 @@ The run fails when a result is not faithful, when an exact or special result dif
 
 | Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
 |---|---|---|---|---|---|---|
-| vdf_issue | 11,477 | 1,503 | 445 | 37 | 612 | 37 |
+| vdf_issue | 12,293 | 1,612 | 393 | 37 | 579 | 37 |
 | vdf_unpack | 53,250 | 6,908 | 170 | 47 | 859 | 47 |
-| vdf_add | 15,292 | 2,082 | 1,250 | 37 | 1,282 | 37 |
+| vdf_add | 14,722 | 2,027 | 1,060 | 37 | 1,258 | 37 |
 | vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
-| vdf_mul | 111,173 | 14,473 | 305 | 37 | 911 | 37 |
-| vdf_div | 33,746 | 3,791 | 89 | 47 | 89 | 47 |
-| vdf_elem | 102,622 | 11,238 | 424 | 47 | 424 | 47 |
+| vdf_mul | 111,187 | 14,476 | 353 | 37 | 911 | 37 |
+| vdf_div | 33,812 | 3,793 | 26 | 47 | 26 | 47 |
+| vdf_elem | 105,947 | 11,620 | 229 | 47 | 229 | 47 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
 | vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
-| vdf_retire | 83,675 | 9,663 | 99 | 50 | 419 | 50 |
-| vdf_lsq | 32,579 | 3,875 | 112 | 52 | 882 | 52 |
+| vdf_retire | 83,675 | 9,663 | 99 | 50 | 418 | 50 |
+| vdf_lsq | 31,815 | 3,805 | 285 | 51 | 889 | 51 |
 | vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 471,903 | 57,168 | | | 89 | 37 |
+| whole block | 474,790 | 57,540 | | | 26 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
-| WC | 89 | 0 | 74 | 0 |
-| BC | 1,152 | 0 | 37 | 0 |
+| WC | 26 | 0 | 74 | 0 |
+| BC | 1,154 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit b21b7ed, which took 35 minutes on 8 cores beside a layout and test jobs, with vdf_elem synthesized again on commit 47c2d8a (`make synth-vdf_elem`), after the reset of its operation word and step registers and its second area cut, and the joined netlists timed again. The other units are the same on both commits. The worst setup path of the block is the residual of vdf_div (+89 ps), and the worst of vdf_elem is its exponent scale register (+424 ps). Since the previous whole-block run (commit 653bb31, 529,239 cells and 63,448 um^2), vdf_elem went from 145,726 to 102,622 cells after its area cuts and the booked passes, below vdf_mul in cells and area, vdf_mul from 125,733 to 111,173 with its three registered sub-trees, and the whole block lost 57,336 cells. The microarchitecture manual gives vdf_elem's cells and area by sub-module and table before its second area cut (commit 6460022, 119,221 cells) and after it (commit eb29ae7, the 102,622 cells above).
+These figures come from `make synth` on commit 13539ae, which took 63 minutes with two jobs beside three layouts, with every unit synthesized again on commit 5c489ba, whose RTL differs only in vdf_add and vdf_add_special, and the joined netlists timed again. The RTL of this tree is that of commit 5c489ba. The worst setup path of the block is the residual of vdf_div (+26 ps), and the worst of vdf_elem is its exponent scale register (+229 ps). Against the previous whole-block run (commit b21b7ed with vdf_elem of commit 47c2d8a, 471,903 cells, +89 ps), the helpers moved into the packages give vdf_div a different but equivalent netlist with 66 more cells and 63 ps less slack, the older-load lookup takes 764 cells out of vdf_lsq and adds 816 to vdf_issue, and the split of vdf_elem adds 3,325 cells to it, because the hierarchical synthesis keeps vdf_elem_reduce as a module of its own, so no logic is shared across its ports. The split of vdf_add cost 1,048 cells in the same way until vdf_add_special passed only the invalid flag, and vdf_add now has 570 fewer cells than before. The microarchitecture manual gives vdf_elem's cells and area by sub-module and table before its second area cut (commit 6460022, 119,221 cells) and after it (commit eb29ae7, 102,622 cells).
 
 ## Layout
 
@@ -162,7 +162,33 @@ These figures come from `make synth` on commit b21b7ed, which took 35 minutes on
 | vdf_elem_glue | 1 | 9,715 | 530 | 47 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, whose RTL differs from this tree only in comments. The other partitions are whole units, with the cells of the synthesis table. Seventeen partitions have been laid out to the end. vdf_add and vdf_round ran on commit 442e668, vdf_hold and vdf_cvt on commit c217bde, vdf_unpack_lane on commit 360325d and vdf_glue on commit 295499f. vdf_pkg and vdf_bid_to_bcd have changed since then, but `make synth-<partition>` on each of those commits and on commit eb29ae7 gives the same netlist, compared after dropping comments and attributes. vdf_issue, vdf_unpack_glue and vdf_div ran on commit b21b7ed, whose sources of those partitions differ from this tree only in comments. vdf_elem_final, vdf_regfile_slice and vdf_elem_log ran on commit eb29ae7 and vdf_elem_glue on commit 26e032d, whose RTL differs from this tree only in comments, vdf_mul_subtree on commit 9be4032 and vdf_elem_prod and vdf_mul_sum on commit 010bf5f, whose RTL differs from this tree only in comments and in the formatting of vdf_top. vdf_unpack_convert ran on commit 5d7d4a8, whose RTL and flow config are those of this tree. vdf_lsq ran on commit 010bf5f and is routed, but misses setup at the slow corner (see the known issues). The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once. The code-review clean-up from commit ffb0d2d on moved shared helpers and constants into the packages and split vdf_add, after all of these runs. Against commit ffb0d2d, `make synth-<partition>` gives the same netlist for vdf_cvt, vdf_hold, vdf_round, vdf_unpack_lane and vdf_unpack_convert, compared after dropping comments and attributes. vdf_div gives a different netlist, and moving `lead_zeros` alone into vdf_pkg already changes it. Yosys's `equiv_simple` and `equiv_induct` on the flattened RTL, with registers matched by name, prove vdf_add, vdf_cvt, vdf_div, vdf_hold, vdf_round, vdf_unpack and vdf_mul_sum equivalent to commit ffb0d2d, and likewise vdf_mul_array with its sub-trees as black boxes and vdf_mul with its array and sum as black boxes. vdf_add, which now holds two sub-modules, and the other partitions have not been synthesized again, and commit ffb0d2d has not been compared with the commits of the layouts.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and the other partitions are whole units, with the cells of the synthesis table. Nineteen partitions have been laid out to the end, on the commits of the layout table. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once. The RTL has changed since most of these runs, so `make netlist-check-<partition>` compares the netlist that `make synth-<partition>` gives on this tree with the one laid out. For the layouts before commit e8deb3c the laid-out netlist is that of `make synth-<partition>` on commit e8deb3c, which earlier comparisons showed to be the same after dropping comments and attributes, and for the layouts of this tree's commits it is the layout's own synthesized netlist.
+
+| Partition | Laid out on | Netlist of this tree against the one laid out |
+|---|---|---|
+| vdf_add | 442e668 | equivalent |
+| vdf_round | 442e668 | same |
+| vdf_hold | c217bde | same |
+| vdf_cvt | c217bde | same |
+| vdf_unpack_lane | 360325d | same |
+| vdf_glue | 295499f | same |
+| vdf_unpack_glue | b21b7ed | same |
+| vdf_div | b21b7ed | equivalent |
+| vdf_elem_final | eb29ae7 | same |
+| vdf_regfile_slice | eb29ae7 | same |
+| vdf_elem_glue | 26e032d | equivalent, with the map of its numbered registers and glue ports |
+| vdf_elem_log | eb29ae7 | same |
+| vdf_mul_subtree | 9be4032 | same |
+| vdf_elem_prod | 010bf5f | same |
+| vdf_mul_sum | 010bf5f | equivalent, with the map of six unnamed registers |
+| vdf_unpack_convert | 5d7d4a8 | same |
+| vdf_elem_iter | e8deb3c | same |
+| vdf_retire_glue | e8deb3c | same (setup missed at the slow corner, see the known issues) |
+| vdf_issue | 043c967 | same |
+| vdf_lsq | 043c967, not finished | same |
+| vdf_mul_glue | not laid out to the end | equivalent to that of commit e8deb3c, with the map of its numbered registers |
+
+"Same" is the same text after dropping comments, attributes and blank lines. "Equivalent" is a proof with Yosys and ABC over the cell functions of the Liberty files, with every flop matched by its register name, or by the map in `syn/netlist_map` where synthesis numbers the registers of a glue or leaves them unnamed. The maps of vdf_elem_glue and vdf_mul_glue fit the glue files of one run of the glue step, whose numbering of unnamed glue ports changes from run to run. vdf_div and vdf_add give different netlists because the helpers moved into the packages and vdf_add was split, and vdf_add is equivalent only since vdf_add_special passes just the invalid flag, because the hierarchical synthesis keeps vdf_add_special as a module and otherwise keeps 20 flag registers that the laid-out netlist removed as constant.
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -172,7 +198,7 @@ vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29
 | vdf_cvt | c217bde | 3,268 | 451 | 55% | 1,183 | 27 | 1,505 | 48 | 0 at both corners | 0 | 0 |
 | vdf_unpack_lane | 360325d | 8,983 | 1,112 | 51% | 445 | 52 | 776 | 48 | 0 at both corners | 0 | 0 |
 | vdf_glue | 295499f | 3,719 | 272 | 3% | 490 | 328 | 744 | 295 | 0 at both corners | 0 | 0 |
-| vdf_issue | b21b7ed | 13,532 | 1,666 | 56% | 310 | 22 | 702 | 31 | 0 at both corners | 0 | 0 |
+| vdf_issue | 043c967 | 14,521 | 1,797 | 56% | 281 | 20 | 696 | 28 | 0 at both corners | 0 | 0 |
 | vdf_unpack_glue | b21b7ed | 5,514 | 510 | 6% | 879 | 43 | 960 | 51 | 0 at both corners | 0 | 0 |
 | vdf_div | b21b7ed | 35,744 | 3,940 | 52% | 30 | 35 | 831 | 49 | 0 at both corners | 0 | 0 |
 | vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 |
@@ -183,18 +209,21 @@ vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29
 | vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 |
 | vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 |
 | vdf_unpack_convert | 5d7d4a8 | 26,412 | 3,398 | 52% | 154 | 44 | 1,038 | 45 | 0 at both corners | 0 | 0 |
-| vdf_lsq | 010bf5f | 33,322 | 4,017 | 52% | -8 | 42 | 521 | 53 | -44 at WC, 0 at BC | 0 | 0 |
+| vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 |
+| vdf_retire_glue | e8deb3c | 27,520 | 3,374 | 53% | -1 | 30 | 533 | 51 | -2 at WC, 0 at BC | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_unpack_convert took 78 minutes and vdf_lsq about 4 hours 10 minutes in two runs, three or four at a time beside a CI job (load average 9 to 22). vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_unpack_convert took 78 minutes, three or four at a time beside a CI job (load average 9 to 22). vdf_elem_iter took 2 hours 6 minutes and vdf_retire_glue 2 hours 19 minutes, three to five at a time beside synthesis, test and CI jobs (load average 12 to 23), with their detailed routes paused for up to 45 minutes while memory was short. vdf_issue took 2 hours 39 minutes, whose detailed route was stopped once for memory and run again from the last finished step. vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out three partitions to the end and the layout of vdf_lsq misses setup at the slow corner.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out vdf_mul_glue to the end and the layout of vdf_retire_glue misses setup at the slow corner by 1 ps. vdf_lsq has not been laid out to the end with its new lookup either.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format, a remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1). Without it the drawn remainders of that test reach 22 and 40 cycles.
-- `make pnr` has laid out vdf_add, vdf_round, vdf_hold, vdf_cvt, vdf_unpack_lane, vdf_glue, vdf_issue, vdf_unpack_glue, vdf_div, vdf_elem_final, vdf_regfile_slice, vdf_elem_glue, vdf_elem_log, vdf_mul_subtree, vdf_elem_prod, vdf_mul_sum and vdf_unpack_convert, each routed with no DRC violation and no negative slack at either corner. vdf_mul_glue, vdf_retire_glue and vdf_elem_iter have not been laid out to the end, because a partition of 10,000 to 35,000 cells takes half an hour to four hours here and at most three fit in memory at once. Their best figures are the synthesis slacks of the tables above, each met at both corners.
-- vdf_lsq, laid out on commit 010bf5f, is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 8 ps (44 ps in total over 14 outputs) on the paths from `i_src_tag` through the tag-age compare of each entry and the search for the youngest older load to `o_lsq_sb`. These paths run from port to port, so the SDC of `make synth` leaves them 40% of the period after the input and output delays, and a partition must close alone. The lookup now compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see Operand select in the microarchitecture manual). `make synth-vdf_lsq` gives a worst setup slack of +285 ps at the slow corner after the change and +112 ps before, and `make synth-vdf_issue` +393 ps after and +445 ps before. The synthesis table above and the whole-block figures predate the change, and vdf_lsq has not been laid out again.
+- `make pnr` has not laid out vdf_mul_glue to the end. Its detailed route was ended twice when memory ran short, because the machine holds at most two or three detailed routes of 25,000 to 35,000 cells at once beside synthesis and tests, and a third run has not been made. Its best figures are its synthesis slacks, +193 ps at the slow corner and +37 ps of hold at the fast corner, and its netlist on this tree is equivalent to the one whose layout was started.
+- vdf_lsq has not been laid out to the end with its new lookup. The lookup now compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see Operand select in the microarchitecture manual), so `make synth-vdf_lsq` gives +285 ps at the slow corner against +112 ps before. The layout of the old lookup, on commit 010bf5f, missed setup at the slow corner by 8 ps (44 ps in total over 14 outputs) on the paths from `i_src_tag` through the tag compares to `o_lsq_sb`, which run from port to port. The layout of the new lookup, on commit 043c967, whose vdf_lsq netlist is that of this tree, was ended once in detailed routing when memory ran short and had not finished its second run after 3984 remaining router violations in its third iteration.
+- vdf_retire_glue is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 1 ps (2 ps in total) on the path from `i_src_reg` through the register match of the 16 CB entries and the pick of the youngest to `o_cb_sb`, which runs from port to port, so the SDC of `make synth` leaves it 40% of the period. This is the first layout of this partition. The pick is still the double search from the tail that vdf_lsq used before its lookup took an entry order decoded from the tail register, which moved the worst path of vdf_lsq from +112 to +285 ps in synthesis, and the same change to the CB pick is the fix. In the joined netlists of `make synth` the path runs from registers of vdf_issue back into vdf_issue and meets setup with +418 ps or more.
+- The split of vdf_elem costs 3,325 cells in `make synth`, because the hierarchical synthesis keeps vdf_elem_reduce as a module of its own and shares no logic across its ports, and the worst slack of vdf_elem fell from +424 to +229 ps. The layout partitions of vdf_elem are not affected, because the glue step flattens vdf_elem_reduce into vdf_elem_glue.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. When the helpers moved into the packages and vdf_add and vdf_elem were split, 47 rows moved with their statements and none left the table. M16, M22, M29 and M30 now mutate vdf_add_special, M65 vdf_elem_reduce and M73 vdf_elem_types_pkg. Where the move rewrote a statement, its row applies the same fault to the new text (M16, M17, M22, M28, M29, M39, M65 and M73). M65 flipped the compare of the state register with the decode state, which now sits on a port connection of vdf_elem_reduce, so the row negates the load condition `i_decode` there instead. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 sets the first carry of the leading-digit sum of W. It survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate against its digits and carry bits. The sum is now a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules, and that assertion still catches it first. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq. All six come from control files, because that change added no datapath line.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
@@ -207,7 +236,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The proofs rest on stated environment windows: results within 6 cycles of allocation for the vdf_retire bound, and for vdf_issue sources ready within 2 cycles, divider and elementary requests within 66 cycles of issue and at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants. The cover tasks (about 15 minutes for vdf_retire) are not in CI.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset because synthesis folds the hold of the registers that they feed into their update logic, where flops that no step has loaded leave the result unknown in a netlist simulation started from X, although no step reads them before the first load. Other registers without reset could hide the same effect on paths that the gate-level test does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes, so `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` takes 1,649 s (27.5 minutes) on 8 cores, in a fresh clone with an empty HOME, on commit e8b5f54 with four or five layout jobs running beside it (load average 10 to 22): lint 25 s, elab 34 s, test 584 s, coverage 4 s, formal 81 s, formal-sim 15 s, mutants 374 s and accuracy 532 s. Restricted to 2 cores (`taskset`), it took 2,901 s (48.4 minutes) in a fresh clone with an empty HOME on commit c610f07, whose RTL is that of this tree and whose testbench lacks `top_edges`, the six tests on added seeds, the repeated batch of `ctrl_illegal` and the remainder rule of the top-level core model, beside three layout jobs on the other six cores (load average 15 to 18): lint 26 s, elab 36 s, test 677 s, coverage 3 s, formal 106 s, formal-sim 26 s, mutants 1,036 s and accuracy 991 s. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` alone misses the ten minutes on 2 cores.
+- `.ci/run` took 1,097 s (18.3 minutes) on 6 cores (`taskset`), in a fresh clone with an empty HOME, on commit 8ca2002, whose RTL differs from this tree only in vdf_add and vdf_add_special, beside two or three layout jobs on all cores (load average 11 to 17): lint 14 s, elab 19 s, test 285 s, coverage 3 s, formal 45 s, formal-sim 11 s, mutants 367 s and accuracy 343 s. Restricted to 2 cores it took 2,901 s (48.4 minutes) on commit c610f07, before the eight tests added since and the draw over the older-load lookup, whose runs add about 15 s to `make test` and six mutant builds to `make mutants` on 2 cores. That is well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` missed the ten minutes on 2 cores (677 s) in that run.
 - `make test` and `make coverage` run the coverage-instrumented testbenches, compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds rely on ccache for their speed, and a mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - vdf_hold, vdf_issue, vdf_lsq and vdf_reserve write the flush test inline instead of calling `flushed` of vdf_pkg. In vdf_hold the call changes the netlist that `make synth-vdf_hold` gives, although not its logic, and vdf_issue and vdf_lsq were being laid out again when the other modules changed. None of this changes a result.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress, because a remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
