@@ -162,7 +162,7 @@ These figures come from `make synth` on commit 13539ae, which took 63 minutes wi
 | vdf_elem_glue | 1 | 9,715 | 530 | 47 |
 | vdf_glue | 1 | 822 | 863 | 267 |
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and the other partitions are whole units, with the cells of the synthesis table. Nineteen partitions have been laid out to the end, on the commits of the layout table. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once. The RTL has changed since most of these runs, so `make netlist-check-<partition>` compares the netlist that `make synth-<partition>` gives on this tree with the one laid out. For the layouts before commit e8deb3c the laid-out netlist is that of `make synth-<partition>` on commit e8deb3c, which earlier comparisons showed to be the same after dropping comments and attributes, and for the layouts of this tree's commits it is the layout's own synthesized netlist.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and the other partitions are whole units, with the cells of the synthesis table. Twenty partitions have been laid out to the end, on the commits of the layout table. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once. The RTL has changed since most of these runs, so `make netlist-check-<partition>` compares the netlist that `make synth-<partition>` gives on this tree with the one laid out. For the layouts before commit e8deb3c the laid-out netlist is that of `make synth-<partition>` on commit e8deb3c, which earlier comparisons showed to be the same after dropping comments and attributes, and for the layouts of this tree's commits it is the layout's own synthesized netlist.
 
 | Partition | Laid out on | Netlist of this tree against the one laid out |
 |---|---|---|
@@ -185,7 +185,7 @@ vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29
 | vdf_elem_iter | e8deb3c | same |
 | vdf_retire_glue | e8deb3c | same (setup missed at the slow corner, see the known issues) |
 | vdf_issue | 043c967 | same |
-| vdf_lsq | 043c967, not finished | same |
+| vdf_lsq | 043c967 | same (setup missed at the slow corner, see the known issues) |
 | vdf_mul_glue | not laid out to the end | equivalent to that of commit e8deb3c, with the map of its numbered registers |
 
 "Same" is the same text after dropping comments, attributes and blank lines. "Equivalent" is a proof with Yosys and ABC over the cell functions of the Liberty files, with every flop matched by its register name, or by the map in `syn/netlist_map` where synthesis numbers the registers of a glue or leaves them unnamed. The maps of vdf_elem_glue and vdf_mul_glue fit the glue files of one run of the glue step, whose numbering of unnamed glue ports changes from run to run. vdf_div and vdf_add give different netlists because the helpers moved into the packages and vdf_add was split, and vdf_add is equivalent only since vdf_add_special passes just the invalid flag, because the hierarchical synthesis keeps vdf_add_special as a module and otherwise keeps 20 flag registers that the laid-out netlist removed as constant.
@@ -211,18 +211,19 @@ vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29
 | vdf_unpack_convert | 5d7d4a8 | 26,412 | 3,398 | 52% | 154 | 44 | 1,038 | 45 | 0 at both corners | 0 | 0 |
 | vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 |
 | vdf_retire_glue | e8deb3c | 27,520 | 3,374 | 53% | -1 | 30 | 533 | 51 | -2 at WC, 0 at BC | 0 | 0 |
+| vdf_lsq | 043c967 | 32,306 | 3,907 | 52% | -1 | 35 | 516 | 52 | -1 at WC, 0 at BC | 0 | 0 |
 
-The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_unpack_convert took 78 minutes, three or four at a time beside a CI job (load average 9 to 22). vdf_elem_iter took 2 hours 6 minutes and vdf_retire_glue 2 hours 19 minutes, three to five at a time beside synthesis, test and CI jobs (load average 12 to 23), with their detailed routes paused for up to 45 minutes while memory was short. vdf_issue took 2 hours 39 minutes, whose detailed route was stopped once for memory and run again from the last finished step. vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
+The cells include the tap cells and the buffers of timing repair. vdf_add and vdf_round took about three hours each on a machine with a load average near 30, vdf_hold and vdf_cvt about 20 minutes each, vdf_unpack_lane about 100 minutes and vdf_glue about 40 minutes, both under a load average of 30 to 45, and vdf_issue about 3 hours, vdf_div about 3 hours 50 minutes and vdf_unpack_glue 26 minutes, two at a time beside synthesis and test jobs (load average 10 to 25). vdf_elem_final took 25 minutes, vdf_regfile_slice 112 minutes, vdf_elem_glue 93 minutes, vdf_elem_log 2 hours 54 minutes and vdf_mul_subtree 64 minutes, three at a time beside test and CI jobs (load average 9 to 19). vdf_elem_prod took about 3 hours and vdf_mul_sum about 2 hours 40 minutes, each in two runs, the second resuming from the last finished step, three at a time beside test and CI jobs (load average 14 to 18). vdf_unpack_convert took 78 minutes, three or four at a time beside a CI job (load average 9 to 22). vdf_elem_iter took 2 hours 6 minutes and vdf_retire_glue 2 hours 19 minutes, three to five at a time beside synthesis, test and CI jobs (load average 12 to 23), with their detailed routes paused for up to 45 minutes while memory was short. vdf_issue took 2 hours 39 minutes and vdf_lsq about 3 hours, each with its detailed route ended once when memory ran short and run again from the last finished step. vdf_glue and vdf_unpack_glue have a fixed die of 100 um by 100 um, because their 1,855 and 2,371 port bits, at about 7 pins per micron of edge, set the die size rather than their cells. `syn/config.mk` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. Timing is OpenSTA on the routed netlist with the parasitics that the flow's final report extracts, at each corner (`make pnr-timing-<partition>`). `syn/cts_hold.tcl`, which the flow loads before CTS for every partition, raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%. vdf_mul_glue registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels, so its repair stopped at the old limit with 6,150 buffers and 142 ps of hold violation left. With the new limit it adds 9,883 buffers. Every partition laid out before the change finished its repair under the old limit, which the flow would otherwise have stopped with an error, so the new limit does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out vdf_mul_glue to the end and the layout of vdf_retire_glue misses setup at the slow corner by 1 ps. vdf_lsq has not been laid out to the end with its new lookup either.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out vdf_mul_glue to the end, and the layouts of vdf_lsq and vdf_retire_glue miss setup at the slow corner by 1 ps.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`top_div_latency`). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format, a remainder with p+1 iterations and a p-digit quotient (x = 10^(p-1) at exponent p, y = 10^p - 1). Without it the drawn remainders of that test reach 22 and 40 cycles.
 - `make pnr` has not laid out vdf_mul_glue to the end. Its detailed route was ended twice when memory ran short, because the machine holds at most two or three detailed routes of 25,000 to 35,000 cells at once beside synthesis and tests, and a third run has not been made. Its best figures are its synthesis slacks, +193 ps at the slow corner and +37 ps of hold at the fast corner, and its netlist on this tree is equivalent to the one whose layout was started.
-- vdf_lsq has not been laid out to the end with its new lookup. The lookup now compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see Operand select in the microarchitecture manual), so `make synth-vdf_lsq` gives +285 ps at the slow corner against +112 ps before. The layout of the old lookup, on commit 010bf5f, missed setup at the slow corner by 8 ps (44 ps in total over 14 outputs) on the paths from `i_src_tag` through the tag compares to `o_lsq_sb`, which run from port to port. The layout of the new lookup, on commit 043c967, whose vdf_lsq netlist is that of this tree, was ended once in detailed routing when memory ran short and had not finished its second run after 3984 remaining router violations in its third iteration.
-- vdf_retire_glue is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 1 ps (2 ps in total) on the path from `i_src_reg` through the register match of the 16 CB entries and the pick of the youngest to `o_cb_sb`, which runs from port to port, so the SDC of `make synth` leaves it 40% of the period. This is the first layout of this partition. The pick is still the double search from the tail that vdf_lsq used before its lookup took an entry order decoded from the tail register, which moved the worst path of vdf_lsq from +112 to +285 ps in synthesis, and the same change to the CB pick is the fix. In the joined netlists of `make synth` the path runs from registers of vdf_issue back into vdf_issue and meets setup with +418 ps or more.
+- vdf_lsq is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 1 ps (1 ps in total, one output) on the path from `i_src_reg` through the register match, the pick of the youngest match and the data multiplexer to `o_lsq_sb`, which runs from port to port, so the SDC of `make synth` leaves it 40% of the period. This is the second layout of this partition and its best figure. The first, on commit 010bf5f, missed by 8 ps (44 ps in total over 14 outputs) through the tag compares of the old lookup. The lookup now compares no tags: each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see Operand select in the microarchitecture manual), which gives +285 ps in `make synth-vdf_lsq` against +112 ps before. In the joined netlists of `make synth` the path runs from registers of vdf_issue back into vdf_issue and meets setup with +579 ps or more.
+- vdf_retire_glue is routed with no DRC violation and meets hold at both corners and setup at the fast corner, but misses setup at the slow corner by 1 ps (2 ps in total) on the path from `i_src_reg` through the register match of the 16 CB entries and the pick of the youngest to `o_cb_sb`, which runs from port to port, so the SDC of `make synth` leaves it 40% of the period. This is the first layout of this partition. The pick is still the double search from the tail that vdf_lsq used before its lookup took an entry order decoded from the tail register, which moved the worst path of vdf_lsq from +112 to +285 ps in synthesis, and the same change to the CB pick is the fix. In the joined netlists of `make synth` the path runs from registers of vdf_issue back into vdf_issue and meets setup with +579 ps or more.
 - The split of vdf_elem costs 3,325 cells in `make synth`, because the hierarchical synthesis keeps vdf_elem_reduce as a module of its own and shares no logic across its ports, and the worst slack of vdf_elem fell from +424 to +229 ps. The layout partitions of vdf_elem are not affected, because the glue step flattens vdf_elem_reduce into vdf_elem_glue.
 - Five rows drawn for the mutant table left it because they do not build. M02 mutates an elaboration check that then stops the build, and M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused. M48, M49, M50, M53 and M68 left because their lines are gone. When the helpers moved into the packages and vdf_add and vdf_elem were split, 47 rows moved with their statements and none left the table. M16, M22, M29 and M30 now mutate vdf_add_special, M65 vdf_elem_reduce and M73 vdf_elem_types_pkg. Where the move rewrote a statement, its row applies the same fault to the new text (M16, M17, M22, M28, M29, M39, M65 and M73). M65 flipped the compare of the state register with the decode state, which now sits on a port connection of vdf_elem_reduce, so the row negates the load condition `i_decode` there instead. M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M71 clears a flag of vdf_elem in cycles where it is not read, and eqy cannot prove it equivalent, so it is waived with that argument. M73 sets the first carry of the leading-digit sum of W. It survived `unit_elem` until an assertion of vdf_elem_log checked the five-digit estimate against its digits and carry bits. The sum is now a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules, and that assertion still catches it first. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq. All six come from control files, because that change added no datapath line.
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle. With load data 15 cycles after dispatch a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
