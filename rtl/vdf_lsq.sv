@@ -99,7 +99,8 @@ module vdf_lsq
   logic  [LSQ_DEPTH-1:0] live_loads;
   logic  [LSQ_DEPTH-1:0] older;
   logic  [LSQ_DEPTH-1:0] younger       [LSQ_DEPTH];
-  logic  [LSQ_DEPTH-1:0] sb_match      [  NUM_SRC];
+  logic  [LSQ_DEPTH-1:0] shadow        [LSQ_DEPTH];
+  logic  [LSQ_DEPTH-1:0] visible;
   logic  [LSQ_DEPTH-1:0] sb_pick       [  NUM_SRC];
 
   // output registers
@@ -355,29 +356,33 @@ module vdf_lsq
   assign live_loads = busy_r & ~store_r;
   assign older = i_src_older & live_loads;
 
-  // The order of the entries follows from the tail register alone, so the pick on the lookup
-  // path only asks whether a younger entry matches.
+  // The order of the entries and the younger loads of the same register that hide each entry depend
+  // on registers alone, so the lookup path holds only the mask, one register compare and the multiplexer.
   always_comb begin
     for (int i = 0; i < LSQ_DEPTH; i++) begin
       for (int j = 0; j < LSQ_DEPTH; j++) begin
         younger[i][j] = PTR_W'(PTR_W'(j) - tail_r) > PTR_W'(PTR_W'(i) - tail_r);
+        shadow[i][j]  = live_loads[j] && younger[i][j] && register_r[j] == register_r[i];
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LSQ_DEPTH; i++) begin
+      visible[i] = older[i] && (shadow[i] & i_src_older) == '0;
     end
   end
 
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_sb
     always_comb begin
       for (int i = 0; i < LSQ_DEPTH; i++) begin
-        sb_match[k][i] = older[i] && register_r[i] == i_src_reg[k];
-      end
-      for (int i = 0; i < LSQ_DEPTH; i++) begin
-        sb_pick[k][i] = sb_match[k][i] && (sb_match[k] & younger[i]) == '0;
+        sb_pick[k][i] = visible[i] && register_r[i] == i_src_reg[k];
       end
     end
 
     always_comb begin
       o_lsq_sb[k] = '0;
-      o_lsq_sb[k].hit = |sb_match[k];
+      o_lsq_sb[k].hit = |sb_pick[k];
       for (int i = 0; i < LSQ_DEPTH; i++) begin
         if (sb_pick[k][i]) begin
           o_lsq_sb[k].done = o_lsq_sb[k].done | done_r[i];
@@ -431,6 +436,12 @@ module vdf_lsq
   // one load data match
   a_ld_unique :
   assert property ($onehot0(ld_hit));
+
+  // one producer per source
+  for (genvar k = 0; k < NUM_SRC; k++) begin : g_sb_assert
+    a_sb_unique :
+    assert property ($onehot0(sb_pick[k]));
+  end
 
   // oldest entries commit first
   a_commit_pattern :

@@ -83,8 +83,9 @@ module vdf_retire
   logic      [   COUNT_W-1:0] kill_count;
 
   // scoreboard search
-  logic      [CB_ENTRIES-1:0] below_tail;
-  logic      [CB_ENTRIES-1:0] sb_match             [   NUM_SRC];
+  logic      [CB_ENTRIES-1:0] writes;
+  logic      [CB_ENTRIES-1:0] younger              [CB_ENTRIES];
+  logic      [CB_ENTRIES-1:0] latest;
   logic      [CB_ENTRIES-1:0] sb_pick              [   NUM_SRC];
 
   // the two oldest CB entries
@@ -133,15 +134,6 @@ module vdf_retire
   logic                       trap_valid_r;
   tag_t                       trap_tag_r;
   logic      [   CAUSE_W-1:0] trap_cause_r;
-
-  function automatic logic [CB_ENTRIES-1:0] highest_set(input logic [CB_ENTRIES-1:0] vector);
-    logic [CB_ENTRIES-1:0] above;
-    above = vector >> 1;
-    for (int s = 1; s < CB_ENTRIES; s = s * 2) begin
-      above = above | (above >> s);
-    end
-    return vector & ~above;
-  endfunction
 
   // allocation, result write and flush
   assign flush_alloc = i_flush_valid && tag_older(i_flush_tag, i_alloc_tag);
@@ -350,27 +342,33 @@ module vdf_retire
   end
 
   // youngest writer of each source
+  // The order of the entries follows from the tail register, and the youngest writer of each register
+  // depends on registers alone, so the lookup path holds only one register compare and the multiplexer.
   always_comb begin
     for (int i = 0; i < CB_ENTRIES; i++) begin
-      below_tail[i] = PTR_W'(i) < tail_r;
+      writes[i] = valid_r[i] && dst_en_r[i];
+    end
+    for (int i = 0; i < CB_ENTRIES; i++) begin
+      latest[i] = writes[i];
+      for (int j = 0; j < CB_ENTRIES; j++) begin
+        younger[i][j] = PTR_W'(PTR_W'(j) - tail_r) > PTR_W'(PTR_W'(i) - tail_r);
+        if (writes[j] && younger[i][j] && dst_r[j] == dst_r[i]) begin
+          latest[i] = 1'b0;
+        end
+      end
     end
   end
 
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_sb
     always_comb begin
       for (int i = 0; i < CB_ENTRIES; i++) begin
-        sb_match[k][i] = valid_r[i] && dst_en_r[i] && dst_r[i] == i_src_reg[k];
-      end
-      if (|(sb_match[k] & below_tail)) begin
-        sb_pick[k] = highest_set(sb_match[k] & below_tail);
-      end else begin
-        sb_pick[k] = highest_set(sb_match[k]);
+        sb_pick[k][i] = latest[i] && dst_r[i] == i_src_reg[k];
       end
     end
 
     always_comb begin
       o_cb_sb[k] = '0;
-      o_cb_sb[k].hit = |sb_match[k];
+      o_cb_sb[k].hit = |sb_pick[k];
       o_cb_sb[k].wide = 1'b1;
       for (int i = 0; i < CB_ENTRIES; i++) begin
         if (sb_pick[k][i]) begin
@@ -431,6 +429,12 @@ module vdf_retire
   assert property (res_ok |-> dst_en_r[res_idx] == i_res.dst_en);
   a_res_dst :
   assert property (res_ok && i_res.dst_en |-> dst_r[res_idx] == i_res.dst);
+
+  // one producer per source
+  for (genvar k = 0; k < NUM_SRC; k++) begin : g_sb_assert
+    a_sb_unique :
+    assert property ($onehot0(sb_pick[k]));
+  end
 
   // in-order commits on matching lanes
   a_cmt_lanes :
