@@ -150,10 +150,10 @@ module vdf_lsq
   endfunction
 
   // dispatch accept
-  assign accept = i_mem_valid && ready_r && !(i_flush_valid && tag_older(i_flush_tag, i_mem_tag));
+  assign accept = i_mem_valid && ready_r && !flushed(i_flush_valid, i_flush_tag, i_mem_tag);
 
   // load data
-  assign ld_flushed = i_flush_valid && tag_older(i_flush_tag, i_ld_tag);
+  assign ld_flushed = flushed(i_flush_valid, i_flush_tag, i_ld_tag);
 
   always_comb begin
     for (int i = 0; i < LSQ_DEPTH; i++) begin
@@ -192,7 +192,7 @@ module vdf_lsq
   always_comb begin
     kill_count = '0;
     for (int i = 0; i < LSQ_DEPTH; i++) begin
-      kill[i] = busy_r[i] && !committed_r[i] && i_flush_valid && tag_older(i_flush_tag, tag_r[i]);
+      kill[i] = busy_r[i] && !committed_r[i] && flushed(i_flush_valid, i_flush_tag, tag_r[i]);
       kill_count = kill_count + COUNT_W'(kill[i]);
     end
   end

@@ -136,15 +136,15 @@ module vdf_retire
   logic      [   CAUSE_W-1:0] trap_cause_r;
 
   // allocation, result write and flush
-  assign flush_alloc = i_flush_valid && tag_older(i_flush_tag, i_alloc_tag);
+  assign flush_alloc = flushed(i_flush_valid, i_flush_tag, i_alloc_tag);
   assign alloc_ok = i_alloc_valid && room_r && !flush_alloc;
-  assign res_ok = i_res_valid && !(i_flush_valid && tag_older(i_flush_tag, i_res.tag));
+  assign res_ok = i_res_valid && !flushed(i_flush_valid, i_flush_tag, i_res.tag);
   assign res_idx = i_res.cb_idx[PTR_W-1:0];
 
   always_comb begin
     kill_count = '0;
     for (int i = 0; i < CB_ENTRIES; i++) begin
-      kill[i] = valid_r[i] && i_flush_valid && tag_older(i_flush_tag, tag_r[i]);
+      kill[i] = valid_r[i] && flushed(i_flush_valid, i_flush_tag, tag_r[i]);
       kill_count = kill_count + COUNT_W'(kill[i]);
     end
   end
