@@ -570,7 +570,7 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - 1 after its data
      - 1 after its data
 
-Conversions take the figure of their result format, conversions to an integer take the decimal128 figure whatever their format, and an illegal operation takes the decimal64 figure of the add pipe. A decimal128 BID operation with two or three register sources adds one or two cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 15 cycles in decimal64 and 14 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
+A remainder whose integer quotient has more than 16 digits (decimal64) or 34 digits (decimal128) takes one more cycle in vdf_div for each further digit, up to 789 and 12,327 cycles at the largest exponent difference, so the divide figures hold for a remainder only up to that quotient length. Conversions take the figure of their result format, conversions to an integer take the decimal128 figure whatever their format, and an illegal operation takes the decimal64 figure of the add pipe. A decimal128 BID operation with two or three register sources adds one or two cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 15 cycles in decimal64 and 14 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
 An elementary operation books the multiplier cycles of its borrowed passes when it issues, and the round slot of its result 14 cycles before it asks for it, so neither its passes nor its result wait. A special argument, and exp of a decimal128 argument below 10^-20 in magnitude, ask too early for this and wait for a free round slot like a divide result. Under any traffic an elementary operation takes at most these cycles in vdf_elem.
 
