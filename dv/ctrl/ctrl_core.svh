@@ -163,6 +163,24 @@
 
   // loads and stores accepted since reset and not flushed, in allocation order
   int lsq_allocations;
+
+  // CB entries allocated since reset and not given back by a flush, in allocation order
+  int cb_allocations;
+  int seq_cb_index[int];
+  int seq_cb_tail[int];
+  int seq_alloc[int];
+  int seq_flush[int];
+  int last_alloc_cycle;
+
+  // producers in flight at each lookup, by reader item and source slot, while a test asks for them
+  bit lookup_record;
+  int lookup_cb[int][$];
+  int lookup_ld[int][$];
+  int lookup_head[int];
+  data_t lookup_expect[int];
+  bit lookup_wide[int];
+  data_t seq_value[int];
+  int reg_writer_seqs[NUM_REGS][$];
   tag_t store_taken_tag;
   int store_taken_cycle;
 
@@ -326,6 +344,11 @@
       if (in.mem) seq_lsq_index[in.seq] = lsq_allocations;
     end
     if (in.mem) lsq_allocations++;
+    if (lookup_record && in.seq >= 0) begin
+      if (in.mem && !in.store) reg_writer_seqs[in.mem_reg].push_back(in.seq);
+      else if (!in.mem && in.dst_en && in.cause == CAUSE_NONE)
+        reg_writer_seqs[in.dst].push_back(in.seq);
+    end
     if (in.mark) begin
       mark_seen = 1'b1;
       mark_tag  = in.tag;
@@ -347,6 +370,7 @@
     bid_count = 0;
     bid_mask = '0;
     lsq_allocations = 0;
+    cb_allocations = 0;
   endfunction
 
   function automatic int oldest_live_distance(tag_t tag);
@@ -581,10 +605,45 @@
     rob[idx].allocated = 1'b1;
     rob[idx].alloc_cycle = now;
     rob[idx].cb_idx = cb_tail;
+    if (rob[idx].seq >= 0) begin
+      seq_cb_index[rob[idx].seq] = cb_allocations % CB_ENTRIES;
+      seq_cb_tail[rob[idx].seq] = int'(cb_tail);
+      seq_alloc[rob[idx].seq] = now;
+      if (lookup_record) note_lookup(idx);
+    end
+    cb_allocations++;
+    last_alloc_cycle = now;
 
     live = 0;
     foreach (cb_owner[i]) if (cb_owner[i] >= 0) live++;
     check(live <= CB_ENTRIES, "CB over-allocated");
+  endfunction
+
+  // the CB writers and older loads of each source in the issue cycle, oldest first
+  function automatic void note_lookup(int idx);
+    instr_t in;
+    in = rob[idx];
+    lookup_head[in.seq] = (last_alloc_cycle > in.disp_cycle ? last_alloc_cycle : in.disp_cycle) + 1;
+    for (int i = 0; i < NUM_SRC; i++) begin
+      int key;
+      if (!in.used[i]) continue;
+      key = in.seq * NUM_SRC + i;
+      lookup_cb[key] = {};
+      lookup_ld[key] = {};
+      lookup_expect[key] = in.opnd[i];
+      lookup_wide[key] = in.d128 || op_pipe(opcode_e'(in.opcode)) == PIPE_CVT;
+      for (int j = 0; j < idx; j++) begin
+        if (rob[j].seq < 0) continue;
+        if (rob[j].mem && !rob[j].store && rob[j].mem_reg == in.src[i]) begin
+          lookup_ld[key].push_back(rob[j].seq);
+          seq_value[rob[j].seq] = load_value(rob[j]);
+        end else if (!rob[j].mem && rob[j].dst_en && rob[j].cause == CAUSE_NONE &&
+                     rob[j].dst == in.src[i]) begin
+          lookup_cb[key].push_back(rob[j].seq);
+          seq_value[rob[j].seq] = rob[j].value.data;
+        end
+      end
+    end
   endfunction
 
   function automatic void classify_source(instr_t in, int i, int at);
@@ -968,6 +1027,8 @@
         if (!rob[i].mem && rob[i].allocated) cb_owner[rob[i].cb_idx] = -1;
         if (rob[i].mem && !rob[i].store && !rob[i].data_in) ld_slot.delete(rob[i].ld_due);
         if (rob[i].mem) lsq_allocations--;
+        if (!rob[i].mem && rob[i].allocated) cb_allocations--;
+        if (rob[i].seq >= 0) seq_flush[rob[i].seq] = now;
       end else begin
         kept.push_back(rob[i]);
       end

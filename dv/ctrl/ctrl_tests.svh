@@ -2351,6 +2351,617 @@
     dump_registers();
   endtask
 
+  // producer lookup over the completion buffer
+
+  // registers: 1 to 4 stable sources, 5 to 12 looked up, 16 to 19 reader destinations, 28 to 31
+  // fillers
+  localparam int CB_FAST = 0;
+  localparam int CB_MID = 1;
+  localparam int CB_SLOW = 2;
+  localparam int CB_LATE = 3;
+  localparam logic [OPC_W-1:0] CB_WRITER_OPS[4] = '{OP_ADD, OP_MUL, OP_DIV, OP_EXP};
+
+  int cb_cases;
+  int cb_chain_cases[5];
+  int cb_chain_made[5];
+  int cb_chain_wrap[5];
+  int cb_in_flight[5];
+  int cb_high_catch;
+  int cb_oldest_catch;
+  int cb_young_done;
+  int cb_old_done;
+  int cb_old_committed;
+  int cb_lsq_younger;
+  int cb_lsq_older;
+  int cb_positions[4];
+  int cb_two_writers;
+  int cb_flush_keep;
+  int cb_flush_rf;
+  int cb_flush_at_once;
+  int cb_flush_reuse;
+  int cb_flush_pending;
+  int cb_pair[2];
+
+  // add an item and return its number, for items kept in arrays
+  function automatic int added(instr_t in);
+    add(in);
+    return in.seq;
+  endfunction
+
+  // the next operation to issue takes CB entry index, counting allocations from reset
+  task automatic cb_align(int index);
+    int count;
+    lookup_settle();
+    count = ((index - cb_allocations) % CB_ENTRIES + CB_ENTRIES) % CB_ENTRIES;
+    for (int k = 0; k < count; k++)
+      add_new(mk_op(OP_COPY, FMT_D64_DPD, RM_TIES_EVEN, stable_reg(), 0, 0, pick(28, 31)));
+    if (count > 0) lookup_settle();
+  endtask
+
+  function automatic instr_t cb_writer(int r, int speed);
+    /* verilator no_inline_task */
+    logic [FMT_W-1:0] fmt;
+    fmt = 3'($urandom_range(3));
+    return mk_op(CB_WRITER_OPS[speed], fmt, RM_TIES_EVEN, stable_reg(), stable_reg(), stable_reg(),
+                 r, {$urandom, $urandom});
+  endfunction
+
+  // a copy, add or FMA that reads r in positions source slots and stable registers elsewhere
+  function automatic instr_t cb_reader(int r, int positions);
+    /* verilator no_inline_task */
+    int src[NUM_SRC];
+    int used;
+    int first;
+    logic [OPC_W-1:0] opcode;
+    logic [FMT_W-1:0] fmt;
+    for (int i = 0; i < NUM_SRC; i++) src[i] = stable_reg();
+    if (positions == 1) used = pick(1, 3);
+    else used = positions == 3 ? 3 : pick(2, 3);
+    opcode = used == 1 ? OP_COPY : (used == 2 ? OP_ADD : OP_FMA);
+    fmt = used == 1 ? 3'($urandom_range(3)) : 3'($urandom_range(2));
+    first = int'($urandom_range(used - 1));
+    for (int k = 0; k < positions; k++) src[(first+k)%used] = r;
+    return mk_op(opcode, fmt, RM_TIES_EVEN, src[0], src[1], src[2], pick(16, 19));
+  endfunction
+
+  // an add or FMA that reads r and s, in either order
+  function automatic instr_t cb_reader_two(int r, int s);
+    /* verilator no_inline_task */
+    int src[NUM_SRC];
+    bit fma;
+    fma = $urandom_range(1) != 0;
+    for (int i = 0; i < NUM_SRC; i++) src[i] = stable_reg();
+    if ($urandom_range(1) != 0) begin
+      src[0] = r;
+      src[fma ? 2 : 1] = s;
+    end else begin
+      src[0] = s;
+      src[1] = r;
+    end
+    return mk_op(fma ? OP_FMA : OP_ADD, 3'($urandom_range(2)), RM_TIES_EVEN, src[0], src[1], src[2],
+                 pick(16, 19));
+  endfunction
+
+  function automatic int cb_report(int seq);
+    return seq_report.exists(seq) ? seq_report[seq] : 1 << 30;
+  endfunction
+
+  // the value of item seq as a reader sees it in source key
+  function automatic bit cb_differs(int key, int seq);
+    data_t seen;
+    data_t expect_value;
+    seen = seq_value[seq];
+    expect_value = lookup_expect[key];
+    return lookup_wide[key] ? seen != expect_value : seen[INT_W-1:0] != expect_value[INT_W-1:0];
+  endfunction
+
+  function automatic int cb_producer(int key);
+    int youngest;
+    youngest = -1;
+    if (lookup_cb[key].size() > 0) youngest = lookup_cb[key][$];
+    if (lookup_ld[key].size() > 0 && lookup_ld[key][$] > youngest) youngest = lookup_ld[key][$];
+    return youngest;
+  endfunction
+
+  // what the lookups of one reader met, from the producers in flight in its issue cycle
+  function automatic void cb_account(int reader, instr_t item);
+    int issue;
+    int producers[NUM_SRC];
+    bit counted_positions;
+    if (!seq_alloc.exists(reader)) return;
+    issue = seq_alloc[reader];
+    counted_positions = 1'b0;
+    for (int i = 0; i < NUM_SRC; i++) begin
+      int key;
+      int cbw[$];
+      int lds[$];
+      int producer;
+      int writers;
+      int earlier[$];
+      bit committed_beside;
+      producers[i] = -1;
+      key = reader * NUM_SRC + i;
+      if (!lookup_cb.exists(key)) continue;
+      cbw = lookup_cb[key];
+      lds = lookup_ld[key];
+      foreach (cbw[k])
+        check(seq_cb_index[cbw[k]] == seq_cb_tail[cbw[k]], $sformatf(
+              "CB entry of item %0d is %0d, expected %0d from the allocations since reset",
+              cbw[k],
+              seq_cb_tail[cbw[k]],
+              seq_cb_index[cbw[k]]
+              ));
+      producer = cb_producer(key);
+      producers[i] = producer;
+      if (producer < 0) continue;
+      if (lds.size() > 0 && producer == lds[$]) begin
+        if (cbw.size() > 0 && cb_differs(key, cbw[$])) cb_lsq_younger++;
+        continue;
+      end
+
+      writers = cbw.size() > 4 ? 4 : cbw.size();
+      cb_in_flight[writers]++;
+      if (lds.size() > 0 && cb_differs(key, lds[$])) cb_lsq_older++;
+      for (int k = 0; k < cbw.size() - 1; k++) begin
+        int w;
+        bit in_cb;
+        w = cbw[k];
+        in_cb = !seq_commit.exists(w) || seq_commit[w] > issue;
+        if (!in_cb) continue;
+        if (cb_differs(key, w)) begin
+          if (seq_cb_index[w] > seq_cb_index[producer]) cb_high_catch++;
+          if (k == 0) cb_oldest_catch++;
+        end
+        if (cb_report(w) > issue && cb_report(producer) <= issue) cb_young_done++;
+        if (cb_report(w) < cb_report(producer) &&
+            (cb_report(w) > lookup_head[reader] ? cb_report(w) : lookup_head[reader]) <
+            cb_report(producer))
+          cb_old_done++;
+      end
+
+      // an older writer of the register committed while the reader waited on an unfinished one
+      committed_beside = 1'b0;
+      earlier = reg_writer_seqs[item.src[i]];
+      foreach (earlier[k]) begin
+        int w;
+        w = earlier[k];
+        if (w >= producer || !seq_alloc.exists(w) || !seq_commit.exists(w)) continue;
+        if (seq_commit[w] >= seq_disp[reader] && seq_commit[w] < issue &&
+            cb_report(producer) > seq_commit[w])
+          committed_beside = 1'b1;
+      end
+      if (committed_beside) cb_old_committed++;
+    end
+
+    // one register in several slots, and two registers from different writers
+    for (int i = 0; i < NUM_SRC; i++) begin
+      int slots;
+      int key;
+      if (producers[i] < 0 || counted_positions) continue;
+      key = reader * NUM_SRC + i;
+      if (lookup_ld[key].size() > 0 && producers[i] == lookup_ld[key][$]) continue;
+      if (lookup_cb[key].size() < 2) continue;
+      slots = 0;
+      for (int j = 0; j < NUM_SRC; j++)
+        if (lookup_cb.exists(reader * NUM_SRC + j) && item.src[j] == item.src[i]) slots++;
+      if (slots >= 2) begin
+        cb_positions[slots]++;
+        counted_positions = 1'b1;
+      end
+    end
+    for (int i = 0; i < NUM_SRC; i++) begin
+      for (int j = i + 1; j < NUM_SRC; j++) begin
+        int key_i;
+        int key_j;
+        key_i = reader * NUM_SRC + i;
+        key_j = reader * NUM_SRC + j;
+        if (producers[i] < 0 || producers[j] < 0 || producers[i] == producers[j]) continue;
+        if (item.src[i] == item.src[j]) continue;
+        if (lookup_ld[key_i].size() > 0 && producers[i] == lookup_ld[key_i][$]) continue;
+        if (lookup_ld[key_j].size() > 0 && producers[j] == lookup_ld[key_j][$]) continue;
+        cb_two_writers++;
+      end
+    end
+  endfunction
+
+  function automatic int cb_slots(int seq);
+    int count;
+    count = 0;
+    for (int i = 0; i < NUM_SRC; i++) if (lookup_cb.exists(seq * NUM_SRC + i)) count++;
+    return count;
+  endfunction
+
+  // the writers in flight that the lookup of one source of reader met
+  function automatic int cb_met(int reader, int r, instr_t item);
+    for (int i = 0; i < NUM_SRC; i++) begin
+      if (lookup_cb.exists(reader * NUM_SRC + i) && item.src[i] == reg_t'(r))
+        return lookup_cb[reader*NUM_SRC+i].size();
+    end
+    return -1;
+  endfunction
+
+  function automatic int cb_producer_of(int reader, int r, instr_t item);
+    for (int i = 0; i < NUM_SRC; i++) begin
+      if (lookup_cb.exists(reader * NUM_SRC + i) && item.src[i] == reg_t'(r))
+        return cb_producer(reader * NUM_SRC + i);
+    end
+    return -2;
+  endfunction
+
+  function automatic void cb_account_all(instr_t readers[$]);
+    foreach (readers[i]) cb_account(readers[i].seq, readers[i]);
+  endfunction
+
+  // writers of one register with a reader behind each, all held in the CB until the last issues
+  task automatic cb_chain_case(int writers, int start);
+    instr_t writer[4];
+    instr_t reader[4];
+    instr_t readers[$];
+    int x;
+    bit made;
+    bit wrapped;
+
+    x = pick(5, 12);
+    cb_align(start);
+    late_latency[0] = pick(20, 40);
+    commit_hold = 1'b1;
+    for (int k = 0; k < writers; k++) begin
+      writer[k] = cb_writer(x, $urandom_range(99) < 15 ? CB_SLOW : int'($urandom_range(1)));
+      writer[k].seq = added(writer[k]);
+      reader[k] = cb_reader(x, pick(1, 3));
+      reader[k].seq = added(reader[k]);
+      readers.push_back(reader[k]);
+    end
+    `LOOKUP_UNTIL(issued(reader[writers-1].seq), 400, "last reader of the chain issued")
+    wait_cycles(pick(0, 3));
+    commit_hold = 1'b0;
+    lookup_settle();
+    late_latency[0] = -1;
+
+    cb_cases++;
+    cb_chain_cases[writers]++;
+    cb_account_all(readers);
+    made = 1'b1;
+    wrapped = 1'b0;
+    for (int k = 0; k < writers; k++) begin
+      made = made && issued(reader[k].seq) && cb_met(reader[k].seq, x, reader[k]) == k + 1;
+      made = made && cb_producer_of(reader[k].seq, x, reader[k]) == writer[k].seq;
+      if (k > 0 && seq_cb_index[writer[k].seq] < seq_cb_index[writer[0].seq]) wrapped = 1'b1;
+    end
+    if (!made) return;
+    cb_chain_made[writers]++;
+    if (wrapped) cb_chain_wrap[writers]++;
+  endtask
+
+  // writers of one register and one reader behind them, one writer slow, commits held or not
+  task automatic cb_order_case(int writers, int start, int slow, bit hold, int slow_latency);
+    instr_t writer[4];
+    instr_t readers[$];
+    instr_t reader;
+    int x;
+
+    x = pick(5, 12);
+    cb_align(start);
+    late_latency[0] = slow_latency;
+    late_latency[1] = slow_latency + pick(0, 6);
+    commit_hold = hold;
+    for (int k = 0; k < writers; k++) begin
+      int speed;
+      speed = k == slow ? CB_SLOW : int'($urandom_range(1));
+      // a second long writer on the elementary unit, so that two stay unfinished
+      if (writers == 4 && k == (slow + 2) % 4 && $urandom_range(1) != 0) speed = CB_LATE;
+      writer[k] = cb_writer(x, speed);
+      writer[k].seq = added(writer[k]);
+    end
+    reader = cb_reader(x, pick(1, 3));
+    add(reader);
+    readers.push_back(reader);
+    `LOOKUP_UNTIL(issued(reader.seq), 400, "reader behind the writers issued")
+    wait_cycles(pick(0, 3));
+    commit_hold = 1'b0;
+    lookup_settle();
+    late_latency = '{-1, -1};
+    cb_cases++;
+    cb_account_all(readers);
+  endtask
+
+  // Writers of one register with their readers are held in the CB, and a flush removes the
+  // younger ones. New readers go in at once, then new writers in the freed entries and their
+  // readers.
+  task automatic cb_flush_case(int start, int keep, bit slow_kept, int offset, bit reader_first);
+    instr_t writer[3];
+    instr_t reader[3];
+    instr_t fresh_reader;
+    instr_t fresh_writer[2];
+    instr_t late_reader;
+    instr_t readers[$];
+    int x;
+    int flush_cycle;
+    int kept;
+    int producer;
+    bit reused;
+
+    x = pick(5, 12);
+    cb_align(start);
+    late_latency[0] = pick(30, 45);
+    commit_hold = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      writer[k] = cb_writer(x, (k == keep - 1 && slow_kept) ? CB_SLOW : int'($urandom_range(1)));
+      writer[k].seq = added(writer[k]);
+      // the reader of a slow kept writer would hold the younger writers in the IQ
+      reader[k] = cb_reader(x, pick(1, 3));
+      if (!(k == keep - 1 && slow_kept)) begin
+        reader[k].seq = added(reader[k]);
+        readers.push_back(reader[k]);
+      end
+    end
+
+    // the flush keeps writer keep-1 and its reader, at the last writer's issue or after it
+    `LOOKUP_UNTIL(issued(writer[2].seq) && cycle >= seq_alloc[writer[2].seq] + offset &&
+                  prog.size() == 0, 300, "last writer issued")
+    force_flush_tag = keep == 0 ? tag_t'(seq_tag[writer[0].seq]) - 1'b1 :
+        (seq_disp.exists(reader[keep-1].seq) ? tag_t'(seq_tag[reader[keep-1].seq]) :
+         tag_t'(seq_tag[writer[keep-1].seq]));
+    force_flush = 1'b1;
+    tick();
+    flush_cycle = cycle;
+
+    // at once: a reader that must take the oldest writer left, then writers in the freed entries
+    fresh_reader = cb_reader(x, pick(1, 3));
+    fresh_writer[0] = cb_writer(x, int'($urandom_range(1)));
+    fresh_writer[1] = cb_writer(x, int'($urandom_range(1)));
+    late_reader = cb_reader(x, pick(1, 3));
+    if (reader_first) add(fresh_reader);
+    for (int n = 0; n < 2; n++) begin
+      fresh_writer[n].seq = added(fresh_writer[n]);
+    end
+    add(late_reader);
+    readers.push_back(late_reader);
+    if (reader_first) readers.push_front(fresh_reader);
+    `LOOKUP_UNTIL(issued(late_reader.seq), 300, "reader of the new writers issued")
+    wait_cycles(pick(0, 3));
+    commit_hold = 1'b0;
+    lookup_settle();
+    late_latency[0] = -1;
+    cb_cases++;
+    cb_account_all(readers);
+
+    kept = keep == 0 ? -1 : writer[keep-1].seq;
+    for (int k = keep; k < 3; k++) begin
+      if (!seq_alloc.exists(writer[k].seq) || !seq_flush.exists(writer[k].seq)) return;
+    end
+    if (reader_first && issued(fresh_reader.seq)) begin
+      producer = cb_producer_of(fresh_reader.seq, x, fresh_reader);
+      if (producer == kept && keep > 0) cb_flush_keep++;
+      if (producer == -1 && keep == 0 && cb_met(fresh_reader.seq, x, fresh_reader) == 0)
+        cb_flush_rf++;
+      if (producer == kept && seq_disp[fresh_reader.seq] == flush_cycle + 1) cb_flush_at_once++;
+      if (producer == kept && keep > 0 && cb_report(kept) > lookup_head[fresh_reader.seq])
+        cb_flush_pending++;
+    end
+    reused = 1'b0;
+    for (int n = 0; n < 2; n++) begin
+      for (int k = keep; k < 3; k++) begin
+        if (seq_alloc.exists(fresh_writer[n].seq) &&
+            seq_cb_index[fresh_writer[n].seq] == seq_cb_index[writer[k].seq])
+          reused = 1'b1;
+      end
+    end
+    if (reused && issued(late_reader.seq) &&
+        cb_producer_of(late_reader.seq, x, late_reader) == fresh_writer[1].seq)
+      cb_flush_reuse++;
+  endtask
+
+  // a load of the register behind the CB writers or ahead of them
+  task automatic cb_lsq_case(int start, bit load_younger, int writers, bit slow);
+    instr_t readers[$];
+    instr_t load;
+    instr_t reader;
+    int x;
+
+    x = pick(5, 12);
+    cb_align(start);
+    late_latency[0] = pick(20, 40);
+    commit_hold = 1'b1;
+    load = held_load(x, 1'($urandom_range(1)));
+    if (!load_younger) add(load);
+    for (int k = 0; k < writers; k++)
+      add_new(cb_writer(x, (slow && k == 0) ? CB_SLOW : int'($urandom_range(1))));
+    if (load_younger) add(load);
+    reader = cb_reader(x, pick(1, 3));
+    add(reader);
+    readers.push_back(reader);
+    `LOOKUP_UNTIL(dispatched(reader.seq), 100, "reader dispatched")
+    send_data(load.seq, cycle + pick(1, 20));
+    `LOOKUP_UNTIL(issued(reader.seq), 400, "reader issued")
+    wait_cycles(pick(0, 3));
+    commit_hold = 1'b0;
+    lookup_settle();
+    late_latency[0] = -1;
+    cb_cases++;
+    cb_account_all(readers);
+  endtask
+
+  // one register in several slots, or two registers with writers of their own
+  task automatic cb_source_case(int start, int variant);
+    instr_t readers[$];
+    instr_t reader;
+    int x;
+    int y;
+
+    x = pick(5, 8);
+    y = pick(9, 12);
+    cb_align(start);
+    commit_hold = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      add_new(cb_writer(x, int'($urandom_range(1))));
+      if (variant == 2 && k < 2) add_new(cb_writer(y, int'($urandom_range(1))));
+    end
+    if (variant == 2) reader = cb_reader_two(x, y);
+    else reader = cb_reader(x, variant + 2);
+    add(reader);
+    readers.push_back(reader);
+    `LOOKUP_UNTIL(issued(reader.seq), 300, "reader issued")
+    commit_hold = 1'b0;
+    lookup_settle();
+    cb_cases++;
+    cb_account_all(readers);
+  endtask
+
+  // a load and a reader of the register in one cycle, in both lane orders, beside CB writers
+  task automatic cb_pair_case(int start, bit reader_first);
+    instr_t readers[$];
+    instr_t load;
+    instr_t reader;
+    int x;
+    int writers;
+    int producer;
+    bit made;
+
+    x = pick(5, 12);
+    writers = pick(1, 3);
+    cb_align(start);
+    commit_hold = 1'b1;
+    for (int k = 0; k < writers; k++) add_new(cb_writer(x, int'($urandom_range(1))));
+    load = held_load(x, 1'($urandom_range(1)));
+    reader = cb_reader(x, pick(1, 3));
+    if (reader_first) begin
+      reader.gap = 2;
+      add(reader);
+      add(load);
+    end else begin
+      load.gap = 2;
+      add(load);
+      add(reader);
+    end
+    readers.push_back(reader);
+    `LOOKUP_UNTIL(dispatched(load.seq) && dispatched(reader.seq), 60, "load and reader dispatched")
+    send_data(load.seq, cycle + pick(1, 16));
+    `LOOKUP_UNTIL(issued(reader.seq), 400, "reader issued")
+    commit_hold = 1'b0;
+    lookup_settle();
+    cb_cases++;
+    cb_account_all(readers);
+
+    made = seq_disp[load.seq] == seq_disp[reader.seq] && issued(reader.seq);
+    made = made && cb_met(reader.seq, x, reader) > 0;
+    producer = cb_producer_of(reader.seq, x, reader);
+    if (reader_first) made = made && seq_tag[load.seq] == int'(tag_t'(seq_tag[reader.seq] + 1));
+    else made = made && seq_tag[reader.seq] == int'(tag_t'(seq_tag[load.seq] + 1));
+    made = made && (reader_first ? producer != load.seq : producer == load.seq);
+    if (made) cb_pair[reader_first]++;
+  endtask
+
+  task automatic test_cb_lookup();
+    int count;
+    preload();
+    lookup_record = 1'b1;
+    count = 0;
+
+    // chains, started at every entry
+    for (int writers = 2; writers <= 4; writers++) begin
+      for (int start = 0; start < CB_ENTRIES; start++) begin
+        cb_chain_case(writers, start);
+        if (hung) return;
+      end
+    end
+
+    // a slow writer at every position, commits held or free, around the wrap
+    for (int writers = 2; writers <= 4; writers++) begin
+      for (int slow = 0; slow < writers; slow++) begin
+        for (int hold = 0; hold < 2; hold++) begin
+          for (int rep = 0; rep < 3; rep++) begin
+            cb_order_case(writers, CB_ENTRIES - 1 - count % writers, slow, hold != 0,
+                          pick(15, 40));
+            count++;
+            if (hung) return;
+          end
+        end
+      end
+    end
+
+    for (int keep = 0; keep < 3; keep++) begin
+      for (int offset = 0; offset < 12; offset += 3) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          cb_flush_case(count % CB_ENTRIES, keep, variant[0] && keep > 0, offset + pick(0, 2),
+                        variant[1] || keep == 0 || $urandom_range(1) != 0);
+          count++;
+          if (hung) return;
+        end
+      end
+    end
+
+    for (int order = 0; order < 2; order++) begin
+      for (int writers = 1; writers <= 3; writers++) begin
+        for (int rep = 0; rep < 4; rep++) begin
+          cb_lsq_case(count % CB_ENTRIES, order != 0, writers, rep[0]);
+          count++;
+          if (hung) return;
+        end
+      end
+    end
+
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int rep = 0; rep < 6; rep++) begin
+        cb_source_case(count % CB_ENTRIES, variant);
+        count++;
+        if (hung) return;
+      end
+    end
+
+    for (int order = 0; order < 2; order++) begin
+      for (int rep = 0; rep < 8; rep++) begin
+        cb_pair_case(count % CB_ENTRIES, order != 0);
+        count++;
+        if (hung) return;
+      end
+    end
+    lookup_record = 1'b0;
+
+    $display("cb lookup: %0d cases", cb_cases);
+    for (int n = 2; n <= 4; n++)
+      $display("  chains of %0d writers: %0d of %0d reached, %0d across the wrap", n,
+               cb_chain_made[n], cb_chain_cases[n], cb_chain_wrap[n]);
+    $display("  readers by CB writers in flight 1, 2, 3, 4+: %0d %0d %0d %0d", cb_in_flight[1],
+             cb_in_flight[2], cb_in_flight[3], cb_in_flight[4]);
+    $display(
+        "  older writer at a higher entry %0d, oldest writer differs %0d; youngest done before an older %0d, the reverse %0d",
+        cb_high_catch, cb_oldest_catch, cb_young_done, cb_old_done);
+    $display("  older writer committed while the reader waited %0d", cb_old_committed);
+    $display(
+        "  flush: oldest writer left %0d (still running %0d, dispatched at once %0d), register file %0d, freed entries reused %0d",
+        cb_flush_keep, cb_flush_pending, cb_flush_at_once, cb_flush_rf, cb_flush_reuse);
+    $display("  load younger than the CB writers %0d, older %0d", cb_lsq_younger, cb_lsq_older);
+    $display("  one register in 2 and 3 slots %0d %0d, two registers from two writers %0d",
+             cb_positions[2], cb_positions[3], cb_two_writers);
+    $display("  load and reader in one cycle, load older %0d, reader older %0d", cb_pair[0],
+             cb_pair[1]);
+
+    for (int n = 2; n <= 4; n++) begin
+      check(cb_chain_made[n] > 0, $sformatf("no chain of %0d writers with their readers", n));
+      check(cb_chain_wrap[n] > 0, $sformatf("no chain of %0d writers across the wrap", n));
+      check(cb_in_flight[n] > 0, $sformatf("no reader met %0d CB writers", n));
+    end
+    check(cb_high_catch > 0, "no reader took a younger writer at a lower entry");
+    check(cb_oldest_catch > 0, "no reader passed over an older writer");
+    check(cb_young_done > 0, "no youngest writer done while an older one ran");
+    check(cb_old_done > 0, "no older writer done while the youngest ran");
+    check(cb_old_committed > 0, "no older writer committed while its younger writer ran");
+    check(cb_flush_keep > 0, "no reader took the oldest writer left by a flush");
+    check(cb_flush_pending > 0, "no reader waited on the writer left by a flush");
+    check(cb_flush_at_once > 0, "no reader dispatched in the cycle after the flush");
+    check(cb_flush_rf > 0, "no reader took the register file after a flush");
+    check(cb_flush_reuse > 0, "no new writer reused a flushed writer's entry");
+    check(cb_lsq_younger > 0, "no load younger than the CB writers won");
+    check(cb_lsq_older > 0, "no CB writer won over an older load");
+    check(cb_positions[2] > 0, "no reader of one register in two slots");
+    check(cb_positions[3] > 0, "no reader of one register in three slots");
+    check(cb_two_writers > 0, "no reader of two registers from two writers");
+    check(cb_pair[0] > 0, "no load and its reader in one cycle");
+    check(cb_pair[1] > 0, "no reader and a younger load in one cycle");
+    dump_registers();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -2397,6 +3008,7 @@
       "lsq_wrap": test_lsq_wrap();
       "lsq_flush": test_lsq_flush();
       "lsq_reset": test_lsq_reset();
+      "cb_lookup": test_cb_lookup();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
