@@ -101,6 +101,8 @@ class vdf_core;
   longint                         op_accepts;
   longint                         load_accepts;
   longint                         mem_accepts;
+  longint                         op_slots;
+  longint                         pipe_in_cycle          [128];
   longint                         open_reads;
   longint                         queued_checks;
 
@@ -695,6 +697,8 @@ class vdf_core;
       ins.commit_delay = vdf_stimulus::urange(commit_delay_min, commit_delay_max);
     // loads and stores since reset and not flushed, in LSQ allocation order
     if (!ins.on_op_lane()) ins.mem_index = mem_accepts++;
+    // operations since reset and not flushed, in CB allocation order
+    else ins.cb_index = op_slots++;
     case (ins.lane)
       LANE_OP: begin
         evaluate(ins);
@@ -775,6 +779,7 @@ class vdf_core;
       request_flush_valid = 1'b0;
       base_tag = next_tag - 1;
       mem_accepts = 0;
+      op_slots = 0;
       reload_registers();
       push_front(after_reset);
       after_reset.delete();
@@ -1144,6 +1149,7 @@ class vdf_core;
       if (tag_older(plan_flush_tag, inflight[i].tag)) begin
         again.push_back(inflight[i]);
         if (!inflight[i].on_op_lane()) mem_accepts--;
+        else op_slots--;
       end else begin
         kept.push_back(inflight[i]);
       end
@@ -1168,6 +1174,11 @@ class vdf_core;
   function void observe_probes();
     if (vif.add_in_valid) add_in_cycle[vif.add_in_tag] = cycle;
     if (vif.add_out_valid) add_out_cycle[vif.add_out_tag] = cycle;
+    if (vif.add_in_valid) pipe_in_cycle[vif.add_in_tag] = cycle;
+    if (vif.mul_in_valid) pipe_in_cycle[vif.mul_in_tag] = cycle;
+    if (vif.div_in_valid) pipe_in_cycle[vif.div_in_tag] = cycle;
+    if (vif.elem_in_valid) pipe_in_cycle[vif.elem_in_tag] = cycle;
+    if (vif.cvt_in_valid) pipe_in_cycle[vif.cvt_in_tag] = cycle;
   endfunction
 
 endclass

@@ -63,6 +63,8 @@ Besides the drawn mutants, `dv/mutants/planted.tsv` lists test bugs chosen by ha
 
 The source lookup among the loads of the LSQ has six directed tests. `ctrl_lsq_realloc` commits a load, which frees its entry, and gives the entry to a younger load of the same register while an older reader of that register waits in the IQ, held behind an add that waits for a load or behind a full CB. It varies the cycles from the free to the new load's dispatch (1 to 5), the reader's wait after that dispatch (1 to 25 cycles) and the new load's data (before, in and after the reader's issue cycle), and covers every entry, both commit lanes, two entries freed in one cycle and a free held back by a store that waits for the load-store unit. `ctrl_lsq_pair` dispatches a load and its reader in one cycle in both lane orders, with the load data before, in and after the cycle in which the reader can issue. `ctrl_lsq_wrap` places loads and their readers on both sides of tag 0, `ctrl_lsq_flush` removes a load together with its waiting reader, or a younger load beside a waiting older reader, and gives the freed entries to new loads and readers, and `ctrl_lsq_reset` resets the unit with the IQ full of readers waiting on loads and dispatches a load and a reader in the first cycle after it. `top_lsq_lookup` creates the same situations on the whole block in all four formats, with 64- and 128-bit loads, and checks the readers' results against the reference model. The tests find the LSQ entry of a load by counting allocations from reset, because the LSQ allocates at its tail in program order and a flush gives back the youngest entries. Each test counts the situations it creates and fails when one of them is missing. At the top level the load goes first in the pair after reset, because the register file is undefined after reset and the scoreboard cannot check a reader of it. `ctrl_lsq_reset` runs both orders and checks that a reader older than the load beside it issues in the cycle after its dispatch.
 
+The lookup over the completion buffer has two directed tests, `ctrl_cb_lookup` with modelled pipes and `top_cb_lookup` on the whole block in all four formats. They place two, three and four writers of one register in the CB with a reader behind each, starting at every entry, and put a slow divide at each position among the writers, so that the youngest writer is done while an older one runs and the reverse, with commits held or free, so that older writers commit while the youngest runs and its reader waits. A flush removes the younger writers with their readers, a new reader follows in the next cycle and must take the oldest writer left or the register file, and new writers take the freed entries. Further cases put a load of the register behind the CB writers and ahead of them, read one register in two and three source slots or two registers from different writers, and dispatch a load and a reader of the register in one cycle in both lane orders. The tests find the CB entry of each operation by counting allocations from reset, and the control test checks that count against the entry the unit allocates. For every reader they record the writers and loads in flight in its issue cycle and count, among others, the readers for which an older writer still in the CB sits at a higher entry than the youngest, or is the oldest, and holds a value that the reader must not see. A lookup that takes the highest entry, which is wrong only across the wrap, or the oldest writer would give these readers a wrong operand. Each test fails when a count is zero.
+
 `make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
 
 | Region | Share | exp and 10^x | ln and log10 |
