@@ -1,0 +1,236 @@
+Verification
+============
+
+The RTL is checked against a reference model at three levels. A top-level testbench drives ``vdf_top`` through a model of the core. Control testbenches drive vdf_issue, vdf_retire and vdf_lsq with modelled pipes, and unit testbenches drive the datapath units alone. Formal proofs, a netlist simulation, coverage and mutants complete the checks.
+
+Reference model
+---------------
+
+The reference model in ``dv/model`` is C code with its own arbitrary-precision decimal arithmetic. It was written from the interface manual and is called over DPI. ``make model-check`` compares it with Python's decimal module. The check takes its DPD table from the same source as the model (both from the standard), and it checks tininess of exact results through Python's Subnormal signal. It is not in CI, because it checks the model rather than the RTL, and the model changes seldom.
+
+Top-level testbench
+-------------------
+
+``dv/top`` holds the top-level testbench. Its core model dispatches on both lanes, returns load data out of order and applies store backpressure. It also commits, traps, flushes and resets in mid-traffic. A scoreboard checks each report, register write, store and status-register value against the reference model.
+
+For exp, ln, log10 and 10^x the scoreboard accepts exactly the three results that the interface manual allows (the operation's direction, toward negative and toward positive infinity, each with its own flags). The value of an elementary result is seen only in its register write at commit, because the report carries no value. The reports of operations that read such a result are checked at that commit.
+
+The status register is compared with the model in each cycle. The cause and tag of a trap must therefore be in it in the cycle after the trapping commit. This is also the cycle in which ``o_trap_valid`` must carry that tag and cause.
+
+Bound assertions check the following rules in each test:
+
+* An accepted tag completes once or is flushed.
+* Registers and flags change only at commit.
+* The status register holds the cause and tag on ``o_trap_tag`` and ``o_trap_cause`` whenever ``o_trap_valid`` is high.
+* A result written to the register file is canonical.
+
+A monitor bound to vdf_top (``dv/top/vdf_elem_bound.sv``) holds each elementary operation of each top-level test to the cycles in vdf_elem that the interface manual allows under any traffic for its function and format. It counts from ``i_valid`` to ``o_valid`` of vdf_elem and fails the test when an operation takes longer.
+
+The core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles, and random flushes would remove and dispatch it again without end. Flushes reach a remainder in vdf_div only where a test places them (``top_div_flush_finish``, ``top_stress`` and the flushes that a test sets on an operation).
+
+For operations younger than an operation that is expected to trap, the scoreboard checks only the tags of the reports, because those operations are flushed afterwards.
+
+Control and unit testbenches
+----------------------------
+
+``dv/ctrl`` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the cases raised in the design review. vdf_unpack, vdf_round, vdf_mul, vdf_div and vdf_elem have unit testbenches in ``dv/unit``. Their expected values come from Python's decimal module and Python integers.
+
+``dv/unit/elem/elem_model.py`` is a bit-accurate model of the elementary datapath. It checks the error bounds of the datapath design and is never a source of expected values. ``make elem-model`` runs it on 200,000 decimal64 and 50,000 decimal128 arguments of each function against Python's decimal module. The run fails when an error bound, a faithful result or the roundTiesToEven target is missed. The microarchitecture manual gives its results (*Elementary function numerics*, *Model check*). The model runs in no test of ``dv/tests.txt``, because ``make test`` and ``make accuracy`` check the RTL itself against the reference model.
+
+Corner cases
+------------
+
+The corner cases of the requirements each have a named test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``top_fma_cancel``
+     - An FMA whose product cancels the addend, in each direction, both formats and both encodings.
+   * - ``top_fma_noncanon``
+     - Non-canonical encodings in a, b, c and all three.
+   * - ``top_elem_thresholds``
+     - exp and 10^x either side of the overflow, subnormal and underflow-to-zero thresholds, in each direction.
+   * - ``top_corners``
+     - Quantize to an out-of-range exponent.
+   * - ``top_div_flush_finish``
+     - A flush on the cycle the divider finishes and on the cycles around it, with the flush tag just older and just younger.
+   * - ``top_reset1``
+     - Reset held for exactly one cycle while each pipe is busy, loads wait for data and stores are held by backpressure. Offers during reset must be refused, and both lanes, or either alone, must transfer in the first cycle after it.
+   * - ``top_edges``
+     - Load data in the cycle of the flush that removes its load, and in the load's own dispatch cycle. The unit must drop both, and the tag and the load must complete later. An illegal operation of each format must report at the decimal64 latency of the add pipe.
+   * - ``top_trap_timing``
+     - Traps of each cause in commit lane 0 with no commit in lane 1 nearby, with one in the cycle before and with one within three cycles after, and in lane 1 beside an older commit. Traps right after the flush of another trap and status reads right after a trap are included. The test fails when any cause misses any of these cases.
+
+Elementary operations under traffic
+-----------------------------------
+
+``top_elem_contention`` issues each elementary function in both formats and encodings into a decimal64 FMA stream, a decimal128 multiply stream and the random add and FMA mix. ``top_elem_worst`` places multiplies and adds where the booking rules make each borrowed pass and the result request wait longest, swept over all alignments. Both tests fail when an elementary operation takes more than 48 or 100 cycles in vdf_elem. Assertions in vdf_elem and vdf_top check the same bound in each test that runs an elementary operation. Before the borrowed passes and the result pair were booked ahead, ``top_elem_worst`` measured 55 and 60 cycles for ln and log10 in decimal64.
+
+``top_elem_forward`` dispatches a reader in the cycle after exp, ln, log10 or 10^x, in both formats and encodings. The readers are an add, a multiply, an FMA with the result in each operand position, a divide, a compare, exp and 10^x, and the result is also stored on the memory lane. The core model issues these readers without waiting. It derives their expected values again from the value written at commit and checks the reports that came earlier at that point. Half of the producers are held from commit until their readers have reported, which must happen. Flushes remove a producer while its readers wait, or remove readers whose checks wait.
+
+``top_elem_random`` places such readers behind two in five of its elementary operations.
+
+Stress test
+-----------
+
+``top_stress`` runs one random stream of all operation classes on both lanes. Its operands are random bit patterns, and it builds dependent chains across classes and formats. Flushes are timed to land inside divides and elementary operations, and the stream also sets trap enables, applies store backpressure and resets in mid-traffic. The test fails unless each class commits and flushes remove operations inside both units.
+
+Load lookup tests
+-----------------
+
+The source lookup among the loads of the LSQ has six directed tests.
+
+``ctrl_lsq_realloc`` commits a load, which frees its entry, and gives the entry to a younger load of the same register. Meanwhile an older reader of that register waits in the IQ, held behind an add that waits for a load or behind a full CB. The test varies three timings:
+
+* the cycles from the free to the new load's dispatch (1 to 5),
+* the reader's wait after that dispatch (1 to 25 cycles),
+* the new load's data (before, in and after the reader's issue cycle).
+
+It covers each entry, both commit lanes, two entries freed in one cycle and a free held back by a store that waits for the load-store unit.
+
+``ctrl_lsq_pair`` dispatches a load and its reader in one cycle in both lane orders, with the load data before, in and after the cycle in which the reader can issue. ``ctrl_lsq_wrap`` places loads and their readers on both sides of tag 0. ``ctrl_lsq_flush`` removes a load together with its waiting reader, or a younger load beside a waiting older reader, and gives the freed entries to new loads and readers. ``ctrl_lsq_reset`` resets the unit with the IQ full of readers waiting on loads and dispatches a load and a reader in the first cycle after it. ``top_lsq_lookup`` creates the same situations on the whole block in all four formats, with 64- and 128-bit loads, and checks the readers' results against the reference model.
+
+The tests find the LSQ entry of a load by counting allocations from reset. This works because the LSQ allocates at its tail in program order and a flush gives back the youngest entries. Each test counts the situations it creates and fails when one of them is missing.
+
+At the top level the load goes first in the pair after reset. The register file is undefined after reset, and the scoreboard cannot check a reader of it. ``ctrl_lsq_reset`` runs both orders and checks that a reader older than the load beside it issues in the cycle after its dispatch.
+
+Accuracy
+--------
+
+``make accuracy`` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings. It issues them with roundTiesToEven through the top-level testbench, built without line coverage. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from the regions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Share
+     - exp and 10^x
+     - ln and log10
+   * - Whole domain
+     - 34.5%
+     - magnitude 10^-(p+3) up to the decade of the zero threshold, either sign
+     - every exponent of the format, subnormals included
+   * - Near 1
+     - 20%
+     - 1 moved by less than 10^-k, k from 1 to p
+     - 1 moved by less than 10^-k, k from 1 to p
+   * - Near 0
+     - 15%
+     - magnitude 10^-1 down to 10^-(p+6)
+     - subnormals and the lowest 24 decades
+   * - Large
+     - 15%
+     - magnitude 10 up to 1.02 times the zero threshold
+     - the highest 24 decades
+   * - Thresholds
+     - 15%
+     - beside overflow, the subnormal threshold, the smallest subnormal and the zero threshold
+     - beside the largest number, 10^emin and powers of ten
+   * - Special
+     - 0.5%
+     - zeros, infinities, NaNs, integers for 10^x
+     - zeros, infinities, NaNs, negative numbers, powers of ten
+
+The run fails when a result is not faithful, or when an exact or special result differs from the rule of the interface manual. It also fails when fewer than 99.9% of either format's rounded results are correctly rounded. Each miss is printed with its argument, the expected value and the result.
+
+Runs of ``unit_elem`` on fresh vector seeds found two results next to a midpoint that ``make accuracy`` does not reach. They are listed among the known issues of the block.
+
+Coverage
+--------
+
+Coverage is Verilator's line coverage with user cover points, counted from the first release of reset. ``make coverage`` builds each testbench once with coverage. It takes the runs of ``make test`` whose testbench and command are unchanged, runs the others, and checks line, branch and cover-point coverage of the RTL.
+
+``make test`` runs the same instrumented testbenches. They are compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds.
+
+Verilator 5.052 places no points in packages or in continuous assignments without ``?:``. It never counts an arm that ends in ``return``, and it increments the counters of some combinational blocks only in their time-0 evaluation. Those blocks, the generated tables and the constant functions are excluded. ``dv/coverage/exclusions.txt`` gives each exclusion and its reason. Three arms of vdf_elem are excluded as unreached in operation, each with its argument.
+
+The cover points of the top level are listed below.
+
+* A flush against each pipe.
+* Full queues.
+* Commits on both lanes.
+* Divide and elementary requests together.
+* Inexact results per direction and format.
+* A trap of each cause.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue, side by side. The properties are proved by k-induction. The bound proofs rest on windows of the environment:
+
+* vdf_retire receives results within 6 cycles of allocation, and a ready head commits within 3.
+* vdf_issue sees its sources ready within 2 cycles.
+* The divider and the elementary unit make their last request within 66 cycles of issue.
+* An elementary result is announced 14 cycles before its request, and an elementary operation borrows at most 3 passes.
+
+The issue-order proof compares tags only, with the operand and destination fields tied to constants. The cover tasks are not in CI, because they take about 15 minutes for vdf_retire.
+
+``make formal-sim`` binds the proved properties as concurrent assertions into Verilator runs of the two units under random legal stimulus.
+
+Netlist simulation
+------------------
+
+``make gate`` runs the whole block on the netlists of ``make synth`` in Icarus, with the Verilog cell models of the flow. The test starts from X, applies one reset cycle and then runs a short operation test. The test contains same-cycle dispatch on both lanes, a flush, traps, store backpressure and inexact elementary results. The reports, stores, traps and final status register are compared with the reference model. The test also checks that each paired dispatch, flush, trap and held store of its vectors took place.
+
+``GATE_FLAGS="--only rtl"`` runs the same test on the RTL as the Yosys front end reads it. ``GATE_FLAGS="--only top"`` runs ``top_smoke`` on the netlists in Verilator. ``make gate`` is not in CI, because it needs the netlists of ``make synth`` and the cell models of the flow.
+
+The step registers of vdf_elem_prod and the operation word of vdf_elem are reset for the netlist simulation. Synthesis folds the hold of the registers that they feed into their update logic, and flops that no step has loaded would leave the result unknown in a simulation started from X.
+
+Mutants
+-------
+
+``make mutants`` applies each mutant of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that is meant to catch it. A mutant that no test can catch must be proved equivalent with eqy or waived with a written argument. Each draw takes half of its lines from control files and half from datapath files. The draw over the older-load lookup is the exception, because that change added control lines only.
+
+``dv/mutants/planted.tsv`` lists test bugs chosen by hand. Each is a one-line edit with the test that must fail on it, for example a status register that records the trap cause and tag one cycle late (``top_trap_timing``). ``make mutants`` applies each to a copy and runs its test.
+
+A failed check or the testbench's watchdog counts as a catch. A build error, a wall-clock time-out or a test missing from ``dv/tests.txt`` fails the run.
+
+The mutant builds rely on ccache, which serves the unchanged generated files. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
+
+Rows of the table
+~~~~~~~~~~~~~~~~~
+
+Five drawn rows are not in the table because they do not build. M02 mutates an elaboration check that then stops the build. M27, M34, M38 and M58 move a generate-loop bound out of range, which slang rejects. Two further draws on such lines were dropped before the table was committed, so ids M60 and M61 are unused.
+
+M48, M49, M50, M53 and M68 left the table because their lines are gone.
+
+When the helpers moved into the packages and vdf_add and vdf_elem were split, 47 rows moved with their statements and none left the table. M16, M22, M29 and M30 mutate vdf_add_special, M65 mutates vdf_elem_reduce and M73 mutates vdf_elem_types_pkg. Where the move rewrote a statement, the row applies the same fault to the new text (M16, M17, M22, M28, M29, M39, M65 and M73). M65 targets the compare of the state register with the decode state. That compare sits on a port connection of vdf_elem_reduce, where the row negates the load condition ``i_decode``.
+
+M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq, all from control files.
+
+Waivers and notable rows
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+M71 clears a flag of vdf_elem in cycles where the flag is not read. eqy cannot prove it equivalent, so it is waived with that argument.
+
+M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem_log catches it by checking the five-digit estimate against its digits and carry bits, and before that assertion the row survived ``unit_elem``. The sum is a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules.
+
+Continuous integration
+----------------------
+
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. It took 885 s (14.8 minutes) on 6 cores, in a fresh clone with an empty HOME, on commit df6a6d7, whose RTL and testbench are those of this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Time (s)
+   * - lint
+     - 16
+   * - elab
+     - 16
+   * - test
+     - 316
+   * - coverage
+     - 3
+   * - formal
+     - 52
+   * - formal-sim
+     - 9
+   * - mutants
+     - 268
+   * - accuracy
+     - 205
