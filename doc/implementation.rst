@@ -1,0 +1,215 @@
+Implementation
+==============
+
+The block is synthesized and laid out with the OpenROAD flow scripts for ASAP7 at a period of 2,604 ps. ``make synth``, ``make pnr`` and ``make gate`` take the flow's Makefile and ASAP7 platform from the ``flow`` folder that ``FLOW_HOME`` names. Timing uses the Liberty files of the platform, and the netlist simulation uses its Verilog cell models.
+
+Synthesis
+---------
+
+``make synth`` runs the flow's Yosys synthesis on each unit alone and on ``vdf_top`` with its units as black boxes, in parallel. Yosys is run with ``-noabc``, which leaves out the generic ABC pass inside its ``synth`` command. The flow's own ABC pass then maps the cells with its speed script, the 2,604 ps period and the slow (WC) libraries. ``syn/config.mk`` raises the flow's memory limit, because Yosys infers the constant tables of vdf_elem as read-only memories and maps them to logic.
+
+The netlists are timed with OpenSTA on the RVT libraries at the slow (WC) and fast (BC) corners, before placement, with an ideal clock and no wire load. Each port has input and output delays of 30% of the period (5% as minimum). The slack of a unit alone is therefore pessimistic for inputs that come from registers of a neighbouring unit. The joined netlists of the whole block are timed as well, and the slack of a unit's endpoints in them ("in vdf_top") is the figure that counts.
+
+Hierarchy
+~~~~~~~~~
+
+The hierarchical synthesis keeps each sub-module as a module of its own and shares no logic across its ports. A split unit pays for this in cells. vdf_elem_reduce costs vdf_elem 3,325 cells. The split of vdf_add cost 1,048 cells in the same way until vdf_add_special was cut down to pass only the invalid flag.
+
+The figures of this tree differ from the previous whole-block run (commit b21b7ed with vdf_elem of commit 47c2d8a, 471,903 cells, +89 ps) as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Effect
+   * - Helpers moved into the packages
+     - vdf_div has a different but equivalent netlist, with 66 more cells and 63 ps less slack
+   * - Older-load lookup
+     - 764 fewer cells in vdf_lsq and 816 more in vdf_issue
+   * - Split of vdf_elem
+     - 3,325 more cells in vdf_elem
+   * - Split of vdf_add
+     - 570 fewer cells in vdf_add
+
+The microarchitecture manual gives the cells and area of vdf_elem by sub-module and table before its second area cut (commit 6460022, 119,221 cells) and after it (commit eb29ae7, 102,622 cells), in *vdf_elem*, *Cells and area*.
+
+Partitions
+----------
+
+``make pnr`` lays out one partition per run, from the config and SDC of ``make synth``. A partition must stay under 40,000 cells. A larger unit is therefore laid out as its own sub-modules, cut where the ports of each are registered on one side. The remaining logic of the unit is cut out with Yosys's ``submod`` as ``<unit>_glue`` and laid out with ``make pnr-<unit>_glue``. ``vdf_glue`` is the logic of vdf_top between its units.
+
+The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue, vdf_elem_iter, vdf_elem_prod, vdf_elem_log, vdf_elem_final, vdf_elem_glue and vdf_glue. The partitions that are whole units have the cells of the synthesis table. The others are given below from ``make synth-<partition>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Instances
+     - Cells
+     - Setup WC alone (ps)
+     - Hold BC alone (ps)
+   * - vdf_unpack_convert
+     - 1
+     - 25,023
+     - 224
+     - 48
+   * - vdf_unpack_lane
+     - 3
+     - 8,695
+     -
+     -
+   * - vdf_unpack_glue
+     - 1
+     - 2,353
+     - 1,013
+     - 50
+   * - vdf_mul_subtree
+     - 3
+     - 18,613
+     - 490
+     - 122
+   * - vdf_mul_sum
+     - 1
+     - 25,222
+     - 1,160
+     - 37
+   * - vdf_mul_glue
+     - 1
+     - 26,032
+     - 193
+     - 37
+   * - vdf_regfile_slice
+     - 4
+     - 13,587
+     - 754
+     - 64
+   * - vdf_retire_glue
+     - 1
+     - 25,974
+     - 81
+     - 50
+   * - vdf_elem_iter
+     - 1
+     - 31,794
+     - 476
+     - 59
+   * - vdf_elem_prod
+     - 1
+     - 21,797
+     - 493
+     - 49
+   * - vdf_elem_log
+     - 1
+     - 34,199
+     - 253
+     - 50
+   * - vdf_elem_final
+     - 1
+     - 5,009
+     - 144
+     - 53
+   * - vdf_elem_glue
+     - 1
+     - 9,715
+     - 530
+     - 47
+   * - vdf_glue
+     - 1
+     - 822
+     - 863
+     - 267
+
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+
+Layout
+------
+
+``make pnr`` takes each partition of ``PNR_PARTITIONS`` through detailed routing and the flow's final report. It then times the routed netlist with the parasitics that the final report extracts, at each corner (``make pnr-timing-<partition>``), and prints the table of ``syn/pnr_summary.py``. The cells of a layout include the tap cells and the buffers of timing repair.
+
+Glue dies
+~~~~~~~~~
+
+A glue partition has many ports and few cells, and its port bits, at about 7 pins per micron of edge, set the die size. vdf_glue and vdf_unpack_glue, with 1,855 and 2,371 port bits, have a fixed die of 100 um by 100 um. ``syn/config.mk`` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um.
+
+Hold repair
+~~~~~~~~~~~
+
+``syn/cts_hold.tcl`` is loaded before CTS for each partition. It raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%.
+
+vdf_mul_glue needs the higher limit. It registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels. Its repair adds 9,883 buffers, and under the flow's limit it stopped at 6,150 buffers with 142 ps of hold violation left.
+
+The partitions laid out before the limit was raised finished their repair under the flow's limit, because the flow stops with an error when the limit is reached. The raised limit therefore does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
+
+Run times
+~~~~~~~~~
+
+The run times below are the wall-clock times of ``make pnr`` for the layouts of the layout table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Run time
+   * - vdf_add
+     - about 3 hours
+   * - vdf_round
+     - about 3 hours
+   * - vdf_hold
+     - about 20 minutes
+   * - vdf_cvt
+     - about 20 minutes
+   * - vdf_unpack_lane
+     - about 100 minutes
+   * - vdf_glue
+     - about 40 minutes
+   * - vdf_issue
+     - 2 hours 39 minutes
+   * - vdf_div
+     - about 3 hours 50 minutes
+   * - vdf_unpack_glue
+     - 26 minutes
+   * - vdf_elem_final
+     - 25 minutes
+   * - vdf_regfile_slice
+     - 112 minutes
+   * - vdf_elem_glue
+     - 93 minutes
+   * - vdf_elem_log
+     - 2 hours 54 minutes
+   * - vdf_mul_subtree
+     - 64 minutes
+   * - vdf_elem_prod
+     - about 3 hours
+   * - vdf_mul_sum
+     - about 2 hours 40 minutes
+   * - vdf_unpack_convert
+     - 78 minutes
+   * - vdf_elem_iter
+     - 2 hours 6 minutes
+   * - vdf_retire_glue
+     - 2 hours 19 minutes
+   * - vdf_lsq
+     - about 3 hours
+
+Netlist checks
+--------------
+
+The RTL can change after a partition is laid out. ``make netlist-check-<partition> GOLD_SYNTH=<folder>`` compares the netlist of ``make synth-<partition>`` on this tree with the one in the synthesis folder of the commit that was laid out. The two are first compared as text without comments, attributes and blank lines, and a match is reported as "same". When they differ, the check proves them equivalent with Yosys and ABC over the cell functions of the Liberty files, with the flops matched by register name, and reports "equivalent".
+
+Synthesis numbers the registers of a glue partition or leaves some unnamed. ``NETLIST_MAP``, by default ``syn/netlist_map/<partition>.map``, renames the numbered registers and glue ports of the new netlist to those laid out. ``syn/glue_register_map.py`` pairs the registers of two glues by the wires they drive. The maps of vdf_elem_glue and vdf_mul_glue fit the glue files of one run of the glue step, because the numbering of unnamed glue ports changes from run to run. vdf_elem_glue is checked with the map of its numbered registers and glue ports, vdf_mul_glue with the map of its numbered registers, and vdf_mul_sum with the map of six unnamed registers.
+
+For the layouts before commit e8deb3c, the reference is the netlist of ``make synth-<partition>`` on commit e8deb3c, which is the same as theirs after dropping comments and attributes. For later layouts it is the layout's own synthesized netlist.
+
+vdf_div and vdf_add give different netlists on this tree, because the helpers moved into the packages and vdf_add was split. vdf_add is equivalent only because vdf_add_special passes just the invalid flag. With more flags the hierarchical synthesis keeps 20 flag registers that the laid-out netlist removed as constant.
+
+Source lookup paths
+-------------------
+
+The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest to ``o_cb_sb``. The SDC of ``make synth`` leaves such a path 40% of the period. In the joined netlists of ``make synth`` both paths run from registers of vdf_issue back into vdf_issue and meet setup with +579 ps or more.
+
+The lookup of vdf_lsq compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see *vdf_issue*, *Operand select* in the microarchitecture manual). This gives +285 ps in ``make synth-vdf_lsq``, against +112 ps for the double search from the tail with tag compares, whose layout on commit 010bf5f missed setup at the slow corner by 8 ps (44 ps in total over 14 outputs). The pick of vdf_retire is a double search from the tail, and the same change to the CB pick is the fix.
+
+Generated tables
+----------------
+
+``vdf_elem_pkg`` and the constant table modules ``vdf_elem_*_rom`` are generated by ``rtl/gen_vdf_elem_pkg.py`` and committed with it. The generator formats them with ``verible-verilog-format`` and stops when it is missing. ``make lint`` runs the generator into the build folder and fails unless its output matches the committed files byte for byte.
