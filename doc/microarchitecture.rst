@@ -739,7 +739,7 @@ Antilogarithm
 Exp and 10^x both compute e^m with m in (-ln10, 1). The argument is first brought to m and a power of ten k.
 
 * exp with ``|x| < 1`` takes k = 0 and m = x.
-* exp with ``|x| >= 1`` takes k = floor(|x|/ln10), plus one when x is positive, from an estimate inside the unit. The decode cycle multiplies the six leading digits of x by 0.434294 as column sums of the partial products, folded into sum digits and carry bits, and the next cycle resolves them and takes the integer digits. The products k ln10 (one pass, two in decimal128) are then subtracted from 10x in W.
+* exp with ``|x| >= 1`` takes k = floor(\|x\|/ln10), plus one when x is positive, from an estimate inside the unit. The decode cycle multiplies the six leading digits of x by 0.434294 as column sums of the partial products, folded into sum digits and carry bits, and the next cycle resolves them and takes the integer digits. The products k ln10 (one pass, two in decimal128) are then subtracted from 10x in W.
 * 10^x takes k = ceil(x) and m = (x - k) ln10, from two passes of the fraction digits against ln10 (three in decimal128). A positive argument adds -10 ln10 to W as a constant.
 
 W starts as W[1] = 10m. The integer part i of W[1], read from its four leading positions, selects the first factor E[2] = f from a table of 35 entries (i from -25 to 9), with W[2] = 10 W[1] - 100 ln f and \|W[2]\| < 5.5. Step 1 repeats j = 2 without scaling W, so it takes a digit from -5 to 5 and leaves W below 0.65, and the steps from j = 2 on then see the same range as with a finer first table. For j = 1 to J the digit e_j is the integer part of the three leading positions of W (tens, units and tenths), rounded on the tenths. Each position counts its sum digit plus its carry bit, without the carry from below, and the three positions are combined in parallel. The hundredths are not read, because the round-up on them lay on the longest path of the step. The step is
