@@ -18,7 +18,7 @@ module vdf_hold
 
   logic                arrive_flushed;
 
-  assign arrive_flushed = i_flush_valid && tag_older(i_flush_tag, i_rnd.tag);
+  assign arrive_flushed = flushed(i_flush_valid, i_flush_tag, i_rnd.tag);
 
   // slot advance
   always_ff @(posedge i_clk) begin
@@ -30,7 +30,7 @@ module vdf_hold
           slot_valid_r[k] <= 1'b1;
         end else if (k + 1 < HOLD_MAX) begin
           slot_valid_r[k] <= slot_valid_r[k+1] &&
-              !(i_flush_valid && tag_older(i_flush_tag, slot_rnd_r[k+1].tag));
+              !flushed(i_flush_valid, i_flush_tag, slot_rnd_r[k+1].tag);
         end else begin
           slot_valid_r[k] <= 1'b0;
         end
