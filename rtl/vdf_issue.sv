@@ -196,14 +196,14 @@ module vdf_issue
     in_entry.older_loads = in_older_loads;
   end
 
-  assign in_flushed = i_flush_valid && tag_older(i_flush_tag, i_op_tag);
+  assign in_flushed = flushed(i_flush_valid, i_flush_tag, i_op_tag);
   assign accept = i_op_valid && op_ready_r && !in_flushed;
 
   // flush truncates at first younger
   always_comb begin
     kept_count = '0;
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      kept[i] = iq_valid_r[i] && !(i_flush_valid && tag_older(i_flush_tag, iq_entry_r[i].tag));
+      kept[i] = iq_valid_r[i] && !flushed(i_flush_valid, i_flush_tag, iq_entry_r[i].tag);
       kept_count = kept_count + (PTR_W + 1)'(kept[i]);
     end
   end
@@ -340,7 +340,7 @@ module vdf_issue
   );
 
   // issue decision
-  assign head_flushed = i_flush_valid && tag_older(i_flush_tag, head_entry_r.tag);
+  assign head_flushed = flushed(i_flush_valid, i_flush_tag, head_entry_r.tag);
   assign head_multi = head_entry_r.bid_last != '0;
 
   // A decimal128 BID operation with several sources takes its operands in the
