@@ -447,12 +447,12 @@ module vdf_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       elem_live_r <= 1'b0;
-    end else if (elem_valid && !(i_flush_valid && tag_older(i_flush_tag, upk.ctl.tag))) begin
+    end else if (elem_valid && !flushed(i_flush_valid, i_flush_tag, upk.ctl.tag)) begin
       elem_live_r <= 1'b1;
       elem_live_d128_r <= upk.ctl.d128;
       elem_live_tag_r <= upk.ctl.tag;
       elem_cycles_r <= 1;
-    end else if (elem_out_valid || (i_flush_valid && tag_older(i_flush_tag, elem_live_tag_r))) begin
+    end else if (elem_out_valid || flushed(i_flush_valid, i_flush_tag, elem_live_tag_r)) begin
       elem_live_r <= 1'b0;
     end else begin
       elem_cycles_r <= elem_cycles_r + 1;
