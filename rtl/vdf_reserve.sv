@@ -193,8 +193,8 @@ module vdf_reserve
   end
 
   // divide and elementary occupancy
-  assign div_flushed  = i_flush_valid && div_busy_r && tag_older(i_flush_tag, div_tag_r);
-  assign elem_flushed = i_flush_valid && elem_busy_r && tag_older(i_flush_tag, elem_tag_r);
+  assign div_flushed  = div_busy_r && flushed(i_flush_valid, i_flush_tag, div_tag_r);
+  assign elem_flushed = elem_busy_r && flushed(i_flush_valid, i_flush_tag, elem_tag_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
