@@ -141,7 +141,7 @@ Operand select
 
 The LSQ answer takes no tag compare. Because the core dispatches in program order, every load that the LSQ holds when an operation is dispatched is older than the operation. The set is captured at dispatch from ``i_lsq_loads``, the LSQ entries that hold an uncommitted load, together with the entry ``i_lsq_tail`` when a load is dispatched on the memory lane in the same cycle with an older tag (``i_mem_valid`` and ``i_lsq_ready`` set, ``i_mem_store`` clear). A load dispatched later is younger and never enters the set. In every cycle each IQ entry and the head copy keep only the bits still set in ``i_lsq_loads``, and so does the head copy when it is loaded from the next entry. Only the bit of a load dispatched in the same cycle is added unmasked. That vector is registered in vdf_lsq, so a bit outlives its load by one cycle, and vdf_lsq masks the set with ``o_loads`` again at the lookup. A committed load is not in ``o_loads``, also while its entry waits behind a committed store. A load committed in an earlier cycle is therefore no longer a producer, and a load freed by commit or flush leaves every set no later than the cycle in which its entry is given to a new load, because an entry is only allocated when it was free at the start of the cycle.
 
-vdf_lsq then matches the register of each source against the loads in the set and picks the youngest match by position. Age is counted forward from ``o_tail``, where the oldest entry of a full queue sits. The order of every pair of entries depends on the tail register alone, so it is decoded off the lookup path, and an entry is picked when it matches and no younger entry does. The lookup is a mask, a 5-bit register compare, the pick and the data multiplexer. A flush needs no action on the sets, since a flushed operation leaves the IQ and a flushed load leaves ``i_lsq_loads``.
+vdf_lsq then picks for each source the youngest load in the set that writes its register. Age is counted forward from ``o_tail``, where the oldest entry of a full queue sits. A load in the set is visible when no younger load in the set writes the same register, so two visible loads never write the same register. Visibility depends on the entry registers, the tail register and the older-load set, which is held in the head copy of vdf_issue, but not on the source registers, so it is decoded off the lookup path. A source picks the visible load whose register it names. The path from ``i_src_reg`` to ``o_lsq_sb`` is therefore one 5-bit register compare, an AND with the visible bit and the data multiplexer. A flush needs no action on the sets, since a flushed operation leaves the IQ and a flushed load leaves ``i_lsq_loads``.
 
 .. list-table:: Signals between vdf_issue and vdf_lsq
    :header-rows: 1
@@ -1578,6 +1578,8 @@ vdf_retire
 ----------
 
 The CB holds every issued operation in program order from issue to commit. Its depth is the parameter ``CB_ENTRIES``. ``o_cb_room`` is registered. A result from vdf_round sets its entry done, unless the entry is removed by a flush in the same cycle.
+
+vdf_retire answers each source with the youngest valid CB entry that writes its register (``o_cb_sb``), while the register file is read at the same address (``o_rf_data``). Age is counted forward from the tail register, as in the LSQ. A valid entry with a destination is the latest writer of that register when no younger valid entry writes it. The latest writers depend on the entry registers and the tail register alone, so they are decoded off the lookup path, and the path from ``i_src_reg`` to ``o_cb_sb`` is one 5-bit register compare, an AND with the latest bit and the data multiplexer.
 
 The register file ``vdf_regfile`` is 32 registers of 128-bit flops with three operand read ports, two store read ports and two write ports. When both write ports name one register, port 1 (the younger commit) wins. It is built from four 32-bit slices (``vdf_regfile_slice``) with the same ports, each a layout partition, in which the write ports end at the flops and the read ports are multiplexers from them. The rest of vdf_retire is laid out as ``vdf_retire_glue``.
 
