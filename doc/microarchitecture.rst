@@ -613,9 +613,9 @@ The state that carries an operation through these steps is listed below.
 Timing
 ~~~~~~
 
-The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit and its h and l controls, the steering of two multiples and the signed-digit adder, and back into the residual register. The iteration result enters that register through the last mux level, after the loads of the earlier states. The multiples start from the registered base in parallel with the selection. In ``make synth-vdf_div`` (slow RVT libraries of ASAP7, before placement, ideal clock) this path is the slowest of the unit. It arrives at 2,506 ps and leaves 89 ps of slack against the 2,604 ps cycle. The next is the update of the square-root selection constants from the new Q, with 120 ps, whose result also enters its register through the last mux level. The rounding cycle of a remainder starts from registers and runs through a sign tree, one column sum and the BCD adder into ``res_coef_r``, with 410 ps of slack. The final cycle registers the step result in QM, so no path runs from the selection through the step into that adder.
+The iteration path runs from the residual and threshold registers through the digit-term sum, the 18 threshold compares, the one-hot digit and its h and l controls, the steering of two multiples and the signed-digit adder, and back into the residual register. The iteration result enters that register through the last mux level, after the loads of the earlier states. The multiples start from the registered base in parallel with the selection. In ``make synth-vdf_div`` (slow RVT libraries of ASAP7, before placement, ideal clock) this path is the slowest of the unit and of the whole block. The next is the update of the square-root selection constants from the new Q, whose result also enters its register through the last mux level. The rounding cycle of a remainder starts from registers and runs through a sign tree, one column sum and the BCD adder into ``res_coef_r``, with several hundred picoseconds of slack. The final cycle registers the step result in QM, so no path runs from the selection through the step into that adder.
 
-The unit has 33,746 cells (3,791 um^2) in ``make synth-vdf_div``, below the 40,000 cells of one layout partition, and is laid out whole.
+The unit stays below the 40,000 cells of one layout partition in ``make synth-vdf_div`` and is laid out whole.
 
 Rounding record
 ~~~~~~~~~~~~~~~
@@ -1059,7 +1059,7 @@ The figures come from the flow's synthesis with the project's config, ``make syn
      - 7
      - ``make synth-vdf_elem_k_rom``
 
-vdf_mul has 111,173 cells and 14,473 um^2 in the same flow (commit baeb9f7). The worst setup slack of vdf_elem at WC is +424 ps after, at its exponent scale register, and +270 ps before, and the worst hold slack at BC is +47 ps. The cuts:
+vdf_mul has 111,173 cells and 14,473 um^2 in the same flow (commit baeb9f7). On commit eb29ae7 the worst setup slack of vdf_elem at WC was +424 ps after the cuts, at its exponent scale register, and +270 ps before, and the worst hold slack at BC was +47 ps. The cuts:
 
 * The control placed the products and the argument with four general shifters into W and two into B. vdf_elem_iter now has one shifter for W, whose largest steps come first so that each level is only as wide as the steps after it reach, and vdf_elem_log places the two k ln10 passes at their fixed shifts and x near one with a short shift.
 * The carry chains that resolve B, and W and E, ripple through the digits in one gate per digit instead of a prefix adder. A resolve step has the whole cycle.
