@@ -126,7 +126,7 @@ The architecture was reviewed before design work against the requirements alone,
    * - A load committed in lane 0 beside a writer of the same register in lane 1, and kept in its entry behind a store that waits for the load-store unit, would still be taken as the producer of a reader dispatched in that cycle if the lookup kept every occupied entry.
      - low
      - The lookup masks the set with ``o_loads``, which holds uncommitted loads only, and the manual says so.
-     - the reference-model checks of the top-level tests with store backpressure (``top_lsqorder``, ``top_stress``). No directed test places a reader of a committed load behind a held store.
+     - the reference-model checks of the top-level tests with store backpressure (``top_lsqorder``, ``top_stress``). ``ctrl_lsq_held`` places readers of the committed load behind the held store, with and without the writer beside it.
    * - The head copy loaded from the next IQ entry could keep the bit of a load freed in the previous cycle and take the younger load given that entry as its producer.
      - low
      - Every write into a set, the head copy included, is masked with ``i_lsq_loads`` of the cycle, and the manual says so.

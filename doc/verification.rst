@@ -81,7 +81,7 @@ Stress test
 Producer lookup tests
 ---------------------
 
-The source lookup among the loads of the LSQ has six directed tests.
+The source lookup among the loads of the LSQ has seven directed tests.
 
 ``ctrl_lsq_realloc`` commits a load, which frees its entry, and gives the entry to a younger load of the same register. Meanwhile an older reader of that register waits in the IQ, held behind an add that waits for a load or behind a full CB. The test varies three timings:
 
@@ -92,6 +92,8 @@ The source lookup among the loads of the LSQ has six directed tests.
 It covers each entry, both commit lanes, two entries freed in one cycle and a free held back by a store that waits for the load-store unit.
 
 ``ctrl_lsq_pair`` dispatches a load and its reader in one cycle in both lane orders, with the load data before, in and after the cycle in which the reader can issue. ``ctrl_lsq_wrap`` places loads and their readers on both sides of tag 0. ``ctrl_lsq_flush`` removes a load together with its waiting reader, or a younger load beside a waiting older reader, and gives the freed entries to new loads and readers. ``ctrl_lsq_reset`` resets the unit with the IQ full of readers waiting on loads and dispatches a load and a reader in the first cycle after it. ``top_lsq_lookup`` creates the same situations on the whole block in all four formats, with 64- and 128-bit loads, and checks the readers' results against the reference model.
+
+``ctrl_lsq_held`` holds a store at the load-store unit and commits a younger load of a register in lane 0, so the load keeps its entry after its commit. Beside the load, lane 1 commits a writer of the register, a load of it, a writer of another register or nothing. Readers of the register are dispatched in the commit cycle, in the next cycle and later, with or without a younger CB writer or LSQ load of the register, and half of the cases hold them in the IQ behind an add that waits for a load. The store leaves 0 to 10 cycles after the commit, and new loads of the register take the freed entries of the store and the load while the readers wait. The load is placed in each of the 16 entries, and the lane 1 writer in each CB entry.
 
 The tests find the LSQ entry of a load by counting allocations from reset. This works because the LSQ allocates at its tail in program order and a flush gives back the youngest entries. Each test counts the situations it creates and fails when one of them is missing.
 

@@ -2962,6 +2962,328 @@
     dump_registers();
   endtask
 
+  // a load committed behind a store that waits for the load-store unit, so that its entry stays
+  // held, with readers of its register dispatched around the commit
+
+  // registers: 1 to 4 stable sources, 5 to 12 looked up, 13 to 15 blockers, 16 to 19 reader
+  // destinations, 20 to 27 fillers, 28 to 31 other destinations
+  localparam int BESIDE_WRITER = 0;
+  localparam int BESIDE_LOAD = 1;
+  localparam int BESIDE_OTHER = 2;
+  localparam int BESIDE_NONE = 3;
+  localparam int YOUNGER_NONE = 0;
+  localparam int YOUNGER_OP = 1;
+  localparam int YOUNGER_LOAD = 2;
+  localparam int VALUE_LOAD = 0;
+  localparam int VALUE_BESIDE = 1;
+  localparam int VALUE_YOUNGER = 2;
+  localparam int HELD_READERS = 3;
+  localparam int HOLD_MAX_CYCLES = 10;
+  localparam string BESIDE_NAME[4] = '{
+      "a writer of r",
+      "a load of r",
+      "a writer of another register",
+      "nothing"
+  };
+  localparam string YOUNGER_NAME[3] = '{"none", "a CB writer", "an LSQ load"};
+  localparam string VALUE_NAME[3] = '{
+      "the committed load",
+      "the lane 1 writer",
+      "a younger producer"
+  };
+  localparam string OFFSET_NAME[3] = '{"in the commit cycle", "one cycle after", "later"};
+
+  int held_cases;
+  int held_made;
+  int held_beside[4];
+  int held_younger[3];
+  int held_blocked[2];
+  int held_hold[HOLD_MAX_CYCLES + 1];
+  int held_position[LSQ_DEPTH];
+  int held_writer_entry[CB_ENTRIES];
+  int held_writer_next;
+  int held_offset[3];
+  int held_after_store;
+  int held_value[3];
+  int held_lookup[2];
+  int held_finding;
+  int held_wait_free;
+  int held_wait_new;
+  int held_new_reader;
+
+  function automatic bit held_ready(int store_seq, int partner_seq);
+    return prog.size() == 0 && committed(store_seq) && (partner_seq < 0 || reported(partner_seq));
+  endfunction
+
+  // the partner committed in lane 1 beside the load
+  function automatic bit held_beside_commit(int seq, int commit_cycle);
+    return committed(seq) && seq_commit[seq] == commit_cycle && seq_commit_lane[seq] == 1;
+  endfunction
+
+  task automatic held_case(int position, int beside, int younger, bit blocked, int hold, int later);
+    instr_t store;
+    instr_t load;
+    instr_t partner;
+    instr_t blocker_load;
+    instr_t blocker;
+    instr_t second;
+    instr_t fresh[2];
+    instr_t reader[HELD_READERS];
+    instr_t late_reader;
+    int slot[HELD_READERS];
+    data_t expect_value[HELD_READERS];
+    int producer[HELD_READERS];
+    int late_slot;
+    int late_producer;
+    data_t avoid[$];
+    data_t load_data;
+    int x;
+    int y;
+    int fillers;
+    int idx;
+    int commit_cycle;
+    int release_cycle;
+    int taken;
+    int start;
+    bit released;
+    bit placed;
+    bit made;
+
+    x = pick(5, 12);
+    y = pick(13, 15);
+    late_reader = blank();
+    foreach (fresh[n]) fresh[n] = blank();
+    if (beside == BESIDE_WRITER) begin
+      cb_align(held_writer_next % CB_ENTRIES);
+      held_writer_next++;
+    end
+    lookup_align(position - 1);
+    st_ready_pct = 0;
+
+    // the store, the load of x and its lane 1 partner
+    store = mk_store(stable_reg(), 1'($urandom_range(1)));
+    add(store);
+    load = held_load(x, 1'($urandom_range(1)));
+    add(load);
+    load_data = load_value(load);
+    case (beside)
+      BESIDE_WRITER: partner = cb_writer(x, int'($urandom_range(1)));
+      BESIDE_LOAD: partner = quick_load(x);
+      BESIDE_OTHER:
+      partner = mk_op(OP_COPY, FMT_D64_DPD, RM_TIES_EVEN, stable_reg(), 0, 0, pick(28, 31));
+      default: partner = blank();
+    endcase
+    if (beside != BESIDE_NONE) add(partner);
+
+    // a held load of y stops commit behind the pair, and an add of y keeps the readers in the IQ
+    blocker_load = held_load(y, 1'($urandom_range(1)));
+    add(blocker_load);
+    second = blank();
+    if (younger == YOUNGER_OP) begin
+      second = cb_writer(x, int'($urandom_range(1)));
+      add(second);
+    end else if (younger == YOUNGER_LOAD) begin
+      second = mk_load(x, 1'($urandom_range(1)));
+      second.ld_delay = pick(1, 30);
+      add(second);
+    end
+
+    // the LSQ is full, so the new loads take the entries of the store and the load
+    fillers = LSQ_DEPTH - 3 - int'(beside == BESIDE_LOAD) - int'(younger == YOUNGER_LOAD);
+    for (int k = 0; k < fillers; k++) add_new(quick_load(pick(20, 27)));
+    if (blocked) begin
+      blocker = mk_op(OP_ADD, FMT_D64_DPD, RM_TIES_EVEN, y, stable_reg(), 0, pick(28, 31));
+      add(blocker);
+    end
+    `LOOKUP_UNTIL(held_ready(store.seq, partner.seq), 200, "store committed and partner done")
+
+    // the load commits, and the readers follow in that cycle, in the next and later
+    send_data(load.seq, cycle + 1);
+    `LOOKUP_UNTIL(reported(load.seq), 20, "load reported")
+    idx = lookup_index(load.seq);
+    commit_cycle = idx >= 0 ? rob[idx].done_cycle + cmt_delay : cycle + 1;
+    while (cycle < commit_cycle - 1) tick();
+    for (int k = 0; k < HELD_READERS; k++) begin
+      reader[k] = lookup_reader(x, slot[k]);
+      reader[k].gap = k == 0 ? 0 : (k == 1 ? 1 : later - 1);
+      reader[k].seq = added(reader[k]);
+    end
+
+    // the store leaves hold cycles after the commit, and new loads of x wait for the freed entries
+    release_cycle = commit_cycle + hold;
+    released = 1'b0;
+    placed = 1'b0;
+    start = cycle;
+    while (!(released && placed) && !hung && cycle - start < 100) begin
+      if (!released && cycle >= release_cycle - 1) begin
+        st_ready_pct = 100;
+        released = 1'b1;
+      end
+      if (!placed && dispatched(reader[HELD_READERS-1].seq)) begin
+        for (int k = 0; k < HELD_READERS; k++) begin
+          idx = lookup_index(reader[k].seq);
+          expect_value[k] = expected_operand(reader[k].seq, slot[k]);
+          producer[k] = idx >= 0 ? rob[idx].producer[slot[k]] : -2;
+          avoid.push_back(expect_value[k]);
+        end
+        avoid.push_back(load_data);
+        for (int n = 0; n < 2; n++) begin
+          fresh[n] = mk_load(x, 1'($urandom_range(1)));
+          fresh[n].ld_delay = pick(1, 8);
+          fresh[n].ld_data = distinct_data(avoid);
+          avoid.push_back(fresh[n].ld_data);
+          fresh[n].seq = added(fresh[n]);
+        end
+        late_reader = lookup_reader(x, late_slot);
+        late_reader.seq = added(late_reader);
+        placed = 1'b1;
+      end
+      if (!(released && placed)) tick();
+    end
+    check(released && placed,
+          "testbench: store release and new loads not placed within 100 cycles");
+    `LOOKUP_UNTIL(dispatched(late_reader.seq), 100, "new loads and their reader dispatched")
+    idx = lookup_index(late_reader.seq);
+    late_producer = idx >= 0 ? rob[idx].producer[late_slot] : -2;
+    send_data(blocker_load.seq, cycle + pick(1, 4));
+    lookup_settle();
+    st_ready_pct = 100;
+
+    // count what the case reached
+    held_cases++;
+    taken = store_taken_tag == tag_t'(seq_tag[store.seq]) ? store_taken_cycle : -1;
+    made  = committed(load.seq) && committed(store.seq) && committed(blocker_load.seq);
+    if (!made) return;
+    commit_cycle = seq_commit[load.seq];
+    made = seq_commit_lane[load.seq] == 0 && seq_commit[store.seq] < commit_cycle;
+    made = made && taken >= commit_cycle && taken - commit_cycle == hold;
+    made = made && seq_lsq_index[load.seq] % LSQ_DEPTH == position;
+    if (beside == BESIDE_NONE) made = made && seq_commit[blocker_load.seq] > commit_cycle;
+    else made = made && held_beside_commit(partner.seq, commit_cycle);
+    for (int k = 0; k < HELD_READERS; k++)
+      made = made && issued(reader[k].seq) &&
+          seq_disp[reader[k].seq] == commit_cycle + (k < 2 ? k : later);
+    made = made && dispatched(fresh[1].seq) && issued(late_reader.seq);
+    made = made && seq_lsq_index[fresh[0].seq] == seq_lsq_index[store.seq] + LSQ_DEPTH;
+    made = made && seq_lsq_index[fresh[1].seq] == seq_lsq_index[load.seq] + LSQ_DEPTH;
+    if (!made) return;
+
+    held_made++;
+    held_beside[beside]++;
+    held_younger[younger]++;
+    held_blocked[blocked]++;
+    held_hold[hold]++;
+    held_position[position]++;
+    if (beside == BESIDE_WRITER) begin
+      check(seq_cb_index[partner.seq] == seq_cb_tail[partner.seq], $sformatf(
+            "CB entry of item %0d is %0d, expected %0d from the allocations since reset",
+            partner.seq,
+            seq_cb_tail[partner.seq],
+            seq_cb_index[partner.seq]
+            ));
+      held_writer_entry[seq_cb_index[partner.seq]]++;
+    end
+
+    for (int k = 0; k < HELD_READERS; k++) begin
+      int seq;
+      int offset;
+      int value;
+      bit differs;
+      seq = reader[k].seq;
+      offset = seq_disp[seq] - commit_cycle;
+      differs = expect_value[k][INT_W-1:0] != load_data[INT_W-1:0];
+      if (seq_disp[seq] > taken) held_after_store++;
+      else if (offset < 2) held_offset[offset]++;
+      else held_offset[2]++;
+      if (seq_issue[seq] <= taken) held_lookup[0]++;
+      else held_lookup[1]++;
+      if (seq_disp[seq] <= taken && seq_issue[seq] > taken) held_wait_free++;
+      if (seq_issue[seq] > seq_disp[fresh[1].seq]) held_wait_new++;
+
+      // the model's producer, or with none the register file after the commits
+      value = -1;
+      if (younger != YOUNGER_NONE && producer[k] == seq_tag[second.seq]) value = VALUE_YOUNGER;
+      else if ((beside == BESIDE_WRITER || beside == BESIDE_LOAD) &&
+               (producer[k] == -1 || producer[k] == seq_tag[partner.seq]))
+        value = VALUE_BESIDE;
+      else if (producer[k] == -1 || producer[k] == seq_tag[load.seq]) value = VALUE_LOAD;
+      if (value == VALUE_LOAD || (value >= 0 && differs)) held_value[value]++;
+      if (k == 0 && value == VALUE_BESIDE && beside == BESIDE_WRITER && differs &&
+          seq_issue[seq] <= taken)
+        held_finding++;
+    end
+    if (late_producer == seq_tag[fresh[1].seq]) held_new_reader++;
+  endtask
+
+  task automatic test_lsq_held();
+    int count;
+    int hold;
+    int later;
+    preload();
+    count = 0;
+
+    // every entry, partner and younger producer, with and without a blocker
+    for (int position = 0; position < LSQ_DEPTH; position++) begin
+      for (int variant = 0; variant < 12; variant++) begin
+        hold  = count % (HOLD_MAX_CYCLES + 1);
+        later = hold >= 3 ? pick(2, hold - 1) : pick(2, 6);
+        held_case(position, variant / 3, variant % 3, position % 2 != 0, hold, later);
+        count++;
+        if (hung) return;
+      end
+    end
+
+    $display("held store: %0d of %0d cases reached", held_made, held_cases);
+    for (int i = 0; i < 4; i++)
+      $display("  beside the load in lane 1 %s: %0d", BESIDE_NAME[i], held_beside[i]);
+    $display("  younger producer none, CB writer, LSQ load: %0d %0d %0d", held_younger[0],
+             held_younger[1], held_younger[2]);
+    $display("  readers free, behind a blocker: %0d %0d", held_blocked[0], held_blocked[1]);
+    $write("  store held 0 to %0d cycles after the commit:", HOLD_MAX_CYCLES);
+    for (int i = 0; i <= HOLD_MAX_CYCLES; i++) $write(" %0d", held_hold[i]);
+    $display("");
+    $display(
+        "  readers dispatched while the store is held in the commit cycle, one after, later: %0d %0d %0d; after it left %0d",
+        held_offset[0], held_offset[1], held_offset[2], held_after_store);
+    $display(
+        "  readers taking the committed load, the lane 1 writer, a younger producer: %0d %0d %0d",
+        held_value[0], held_value[1], held_value[2]);
+    $display("  readers issued with the entry held, after the free: %0d %0d", held_lookup[0],
+             held_lookup[1]);
+    $display(
+        "  reader in the commit cycle taking the lane 1 writer with the entry held %0d; waited across the free %0d, across the new loads %0d; new load taken %0d",
+        held_finding, held_wait_free, held_wait_new, held_new_reader);
+
+    check(held_made * 10 >= held_cases * 9, $sformatf(
+          "only %0d of %0d held store cases reached", held_made, held_cases));
+    for (int i = 0; i < 4; i++)
+      check(held_beside[i] > 0, $sformatf("no load committed beside %s", BESIDE_NAME[i]));
+    for (int i = 0; i < 3; i++)
+      check(held_younger[i] > 0, $sformatf("no case with younger producer %s", YOUNGER_NAME[i]));
+    for (int i = 0; i < 2; i++)
+      check(held_blocked[i] > 0, $sformatf("no case with blocker %0d", i));
+    for (int i = 0; i <= HOLD_MAX_CYCLES; i++)
+      check(held_hold[i] > 0, $sformatf("no store held %0d cycles after the commit", i));
+    for (int i = 0; i < LSQ_DEPTH; i++)
+      check(held_position[i] > 0, $sformatf("no held load in entry %0d", i));
+    for (int i = 0; i < CB_ENTRIES; i++)
+      check(held_writer_entry[i] > 0, $sformatf("no lane 1 writer in CB entry %0d", i));
+    for (int i = 0; i < 3; i++)
+      check(held_offset[i] > 0, $sformatf(
+            "no reader dispatched %s with the store held", OFFSET_NAME[i]));
+    check(held_after_store > 0, "no reader dispatched after the store left");
+    for (int i = 0; i < 3; i++)
+      check(held_value[i] > 0, $sformatf("no reader taking %s", VALUE_NAME[i]));
+    check(held_lookup[0] > 0, "no reader issued while the load's entry was held");
+    check(held_lookup[1] > 0, "no reader issued after the load's entry was freed");
+    check(held_finding > 0,
+          "no reader in the commit cycle took the lane 1 writer while the load's entry was held");
+    check(held_wait_free > 0, "no reader waited while the entries were freed");
+    check(held_wait_new > 0, "no reader waited while the freed entries took new loads");
+    check(held_new_reader > 0, "no reader took a new load in a freed entry");
+    dump_registers();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -3008,6 +3330,7 @@
       "lsq_wrap": test_lsq_wrap();
       "lsq_flush": test_lsq_flush();
       "lsq_reset": test_lsq_reset();
+      "lsq_held": test_lsq_held();
       "cb_lookup": test_cb_lookup();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
