@@ -101,6 +101,7 @@ class vdf_core;
   longint                         op_accepts;
   longint                         load_accepts;
   longint                         mem_accepts;
+  longint                         cb_allocs;
   longint                         open_reads;
   longint                         queued_checks;
 
@@ -693,8 +694,10 @@ class vdf_core;
     ins.doomed = spec.behind_trap;
     if (ins.commit_delay < 0)
       ins.commit_delay = vdf_stimulus::urange(commit_delay_min, commit_delay_max);
-    // loads and stores since reset and not flushed, in LSQ allocation order
+    // loads and stores since reset and not flushed, in LSQ allocation order, and operations in CB
+    // allocation order
     if (!ins.on_op_lane()) ins.mem_index = mem_accepts++;
+    else ins.cb_index = cb_allocs++;
     case (ins.lane)
       LANE_OP: begin
         evaluate(ins);
@@ -775,6 +778,7 @@ class vdf_core;
       request_flush_valid = 1'b0;
       base_tag = next_tag - 1;
       mem_accepts = 0;
+      cb_allocs = 0;
       reload_registers();
       push_front(after_reset);
       after_reset.delete();
@@ -1144,6 +1148,7 @@ class vdf_core;
       if (tag_older(plan_flush_tag, inflight[i].tag)) begin
         again.push_back(inflight[i]);
         if (!inflight[i].on_op_lane()) mem_accepts--;
+        else cb_allocs--;
       end else begin
         kept.push_back(inflight[i]);
       end

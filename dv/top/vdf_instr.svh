@@ -25,6 +25,7 @@ class vdf_instr;
   tag_t                 tag;
   longint               seq;
   longint               mem_index;
+  longint               cb_index;
 
   // expected outcome
   bit                   doomed;
