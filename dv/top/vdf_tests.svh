@@ -255,6 +255,7 @@ class vdf_tests;
       "edges": test_edges();
       "trap_timing": test_trap_timing();
       "lsq_lookup": test_lsq_lookup();
+      "regpress": test_regpress();
       default: begin
         bit found = 1'b0;
         run_mul_test(found);
@@ -1157,5 +1158,6 @@ class vdf_tests;
   `include "vdf_tests_edges.svh"
   `include "vdf_tests_trap.svh"
   `include "vdf_tests_lsq.svh"
+  `include "vdf_tests_regpress.svh"
 
 endclass
