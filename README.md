@@ -63,6 +63,8 @@ Besides the drawn mutants, `dv/mutants/planted.tsv` lists test bugs chosen by ha
 
 The source lookup among the loads of the LSQ has six directed tests. `ctrl_lsq_realloc` commits a load, which frees its entry, and gives the entry to a younger load of the same register while an older reader of that register waits in the IQ, held behind an add that waits for a load or behind a full CB. It varies the cycles from the free to the new load's dispatch (1 to 5), the reader's wait after that dispatch (1 to 25 cycles) and the new load's data (before, in and after the reader's issue cycle), and covers every entry, both commit lanes, two entries freed in one cycle and a free held back by a store that waits for the load-store unit. `ctrl_lsq_pair` dispatches a load and its reader in one cycle in both lane orders, with the load data before, in and after the cycle in which the reader can issue. `ctrl_lsq_wrap` places loads and their readers on both sides of tag 0, `ctrl_lsq_flush` removes a load together with its waiting reader, or a younger load beside a waiting older reader, and gives the freed entries to new loads and readers, and `ctrl_lsq_reset` resets the unit with the IQ full of readers waiting on loads and dispatches a load and a reader in the first cycle after it. `top_lsq_lookup` creates the same situations on the whole block in all four formats, with 64- and 128-bit loads, and checks the readers' results against the reference model. The tests find the LSQ entry of a load by counting allocations from reset, because the LSQ allocates at its tail in program order and a flush gives back the youngest entries. Each test counts the situations it creates and fails when one of them is missing. At the top level the load goes first in the pair after reset, because the register file is undefined after reset and the scoreboard cannot check a reader of it. `ctrl_lsq_reset` runs both orders and checks that a reader older than the load beside it issues in the cycle after its dispatch.
 
+`top_regpress` runs a random stream on both lanes whose operations, loads and stores use only two to four registers at a time, so that most sources have several producers in flight in the CB and the LSQ when they issue. Commits are held back so that the CB and the LSQ fill, load data comes out of order and up to 90 cycles late, stores wait for the load-store unit, flushes land at random tags, and one reset in mid-traffic is followed by a load and a reader of its register in the first cycle after it. Every result is checked against the reference model. The test counts sources with two or more CB writers at issue, sources with a CB writer and an older load, CB allocations that wrap, sources whose youngest CB writer or load sits in a lower entry than an older one, and flushes that remove a producer while its reader waits, and fails when any of them is zero. It finds CB entries the way the LSQ tests find LSQ entries, by counting allocations from reset, and takes each operation's issue cycle from its entry into its pipe at the observation points.
+
 `make accuracy` draws 200,000 decimal64 and 50,000 decimal128 arguments from a fixed seed, evenly over the four functions and both encodings, and issues them with roundTiesToEven. Expected values come from Python's decimal module at p+25 digits or more. For each function and format the arguments are drawn from these regions.
 
 | Region | Share | exp and 10^x | ln and log10 |
