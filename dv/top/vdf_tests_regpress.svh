@@ -29,6 +29,7 @@
   vdf_instr press_before        [$];
   longint   press_entry         [5] [128];
   int       press_hold_left;
+  longint   press_cycle_limit;
   int       press_block_left;
 
   // situations reached
@@ -229,7 +230,13 @@
     press_occupancy();
   endfunction
 
+  // A flush or trap that keeps coming back replays the same work without end while the watchdog
+  // sees progress, so the stream also has a cycle limit.
   task press_step();
+    if (core.cycle > press_cycle_limit && !core.hung) begin
+      core.fail($sformatf("regpress: the stream has not ended after %0d cycles", core.cycle));
+      core.hung = 1'b1;
+    end
     core.st_block = press_block_left > 0;
     core.commit_hold = press_hold_left > 0;
     if (press_block_left > 0) press_block_left--;
@@ -422,6 +429,7 @@
     int   count = size > 0 ? size : 10000;
     int   reset_at = vdf_stimulus::urange(count / 3, 2 * count / 3);
     int_t status;
+    press_cycle_limit = 30 * longint'(count) + 100000;
     lively();
     core.flush_data_percent = 20;
     core.dispatch_data_percent = 2;
