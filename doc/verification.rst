@@ -103,6 +103,8 @@ The lookup over the completion buffer has two directed tests, ``ctrl_cb_lookup``
 
 The tests find the CB entry of each operation by counting allocations from reset, and the control test checks that count against the entry the unit allocates. For each reader they record the writers and loads in flight in its issue cycle. Among other counts, they count the readers for which an older writer still in the CB sits at a higher entry than the youngest, or is the oldest, and holds a value that the reader must not see. A lookup that takes the highest entry, which is wrong only across the wrap, or the oldest writer would give these readers a wrong operand. Each test fails when a count is zero. The planted bugs P03 and P04 are these two lookups.
 
+``top_regpress`` runs a random stream on both lanes whose operations, loads and stores use only two to four registers at a time, so that most sources have several producers in flight in the CB and the LSQ when they issue. Commits are held back so that the CB and the LSQ fill, load data comes out of order and up to 90 cycles late, stores wait for the load-store unit, and flushes land at random tags. One reset in mid-traffic is followed by a load and a reader of its register in the first cycle after it. Every result is checked against the reference model. The test counts sources with two or more CB writers at issue, sources with a CB writer and an older load, CB allocations that wrap, sources whose youngest CB writer or load sits in a lower entry than an older one, and flushes that remove a producer while its reader waits, and fails when any of them is zero. It finds CB entries by counting allocations from reset and takes each operation's issue cycle from its entry into its pipe at the observation points.
+
 Accuracy
 --------
 

@@ -695,7 +695,8 @@ class vdf_core;
     ins.doomed = spec.behind_trap;
     if (ins.commit_delay < 0)
       ins.commit_delay = vdf_stimulus::urange(commit_delay_min, commit_delay_max);
-    // loads and stores since reset and not flushed, in LSQ allocation order
+    // loads and stores since reset and not flushed, in LSQ allocation order, and operations in CB
+    // allocation order
     if (!ins.on_op_lane()) ins.mem_index = mem_accepts++;
     // operations since reset and not flushed, in CB allocation order
     else ins.cb_index = op_slots++;

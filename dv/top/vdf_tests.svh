@@ -256,6 +256,7 @@ class vdf_tests;
       "trap_timing": test_trap_timing();
       "lsq_lookup": test_lsq_lookup();
       "cb_lookup": test_cb_lookup();
+      "regpress": test_regpress();
       default: begin
         bit found = 1'b0;
         run_mul_test(found);
@@ -1159,5 +1160,6 @@ class vdf_tests;
   `include "vdf_tests_trap.svh"
   `include "vdf_tests_lsq.svh"
   `include "vdf_tests_cb.svh"
+  `include "vdf_tests_regpress.svh"
 
 endclass
