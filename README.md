@@ -132,18 +132,18 @@ The commit bound holds when results arrive within 6 cycles and a ready head comm
 | control outputs of the whole-block netlist | every control output known | 7,296 checks passed, 0 failed | `make gate` |
 | results of the whole-block netlist | every result as the reference model | 128 checks passed, 0 failed | `make gate` |
 
-The netlists are those of the RTL of commit 5c489ba. The run goes from X through one reset cycle, then runs 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
+The netlists are those of `make synth` on commit 59e8e77, whose RTL is that of this tree. The run goes from X through one reset cycle, then runs 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
 
 ### Mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| mutants caught by their tests | every mutant caught or proved equivalent | 64 | `make mutants` |
-| mutants proved equivalent with eqy | | 2 (M19, M66) | `make mutants` |
+| mutants caught by their tests | every mutant caught or proved equivalent | 69 | `make mutants` |
+| mutants proved equivalent with eqy | | 3 (M19, M66, M83) | `make mutants` |
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
-| planted bugs caught | every planted bug caught | 2 (P01, P02) | `make mutants` |
+| planted bugs caught | every planted bug caught | 4 (P01 to P04) | `make mutants` |
 
-The table has 68 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round and vdf_lsq, and none in vdf_hold, vdf_retire or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draw over the older-load lookup, which added control lines only. The figures come from one run of the whole table on commit aa371ed in 1,717 s with 3 jobs, without ccache.
+The table has 74 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit 8838428, whose RTL is that of this tree.
 
 ### Synthesis
 
@@ -151,26 +151,26 @@ The table has 68 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_e
 
 | Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
 |---|---|---|---|---|---|---|
-| vdf_issue | 12,293 | 1,612 | 393 | 37 | 579 | 37 |
+| vdf_issue | 12,250 | 1,625 | 362 | 37 | 615 | 37 |
 | vdf_unpack | 53,250 | 6,908 | 170 | 47 | 859 | 47 |
 | vdf_add | 14,722 | 2,027 | 1,060 | 37 | 1,258 | 37 |
-| vdf_hold | 4,381 | 695 | 808 | 50 | 1,507 | 50 |
+| vdf_hold | 4,410 | 696 | 762 | 50 | 1,485 | 50 |
 | vdf_mul | 111,187 | 14,476 | 353 | 37 | 911 | 37 |
 | vdf_div | 33,812 | 3,793 | 26 | 47 | 26 | 47 |
 | vdf_elem | 105,947 | 11,620 | 229 | 47 | 229 | 47 |
 | vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
 | vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
-| vdf_retire | 83,675 | 9,663 | 99 | 50 | 418 | 50 |
-| vdf_lsq | 31,815 | 3,805 | 285 | 51 | 889 | 51 |
+| vdf_retire | 84,072 | 9,767 | 480 | 50 | 444 | 50 |
+| vdf_lsq | 33,727 | 3,948 | 473 | 52 | 883 | 52 |
 | vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 474,790 | 57,540 | | | 26 | 37 |
+| whole block | 477,085 | 57,802 | | | 26 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 26 | 0 | 74 | 0 |
-| BC | 1,154 | 0 | 37 | 0 |
+| BC | 1,160 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit 13539ae, which took 63 minutes with two jobs. Every unit was synthesized again on commit 5c489ba, whose RTL differs only in vdf_add and vdf_add_special, and the joined netlists were timed again. The RTL of this tree is that of commit 5c489ba. The worst setup path of the block is the residual of vdf_div (+26 ps), and the worst of vdf_elem is its exponent scale register (+229 ps).
+These figures come from `make synth` on commit 13539ae, which took 63 minutes with two jobs. Every unit was synthesized again on commit 5c489ba, and vdf_issue, vdf_hold, vdf_retire, vdf_lsq and the glue of vdf_top again on commit 59e8e77, whose RTL is that of this tree, and the joined netlists were timed again. The worst setup path of the block is the residual of vdf_div (+26 ps), and the worst of vdf_elem is its exponent scale register (+229 ps). The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
 
 ### Layout
 
@@ -180,11 +180,11 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | vdf_add | 442e668 | 17,265 | 2,229 | 54% | 883 | 31 | 1,405 | 23 | 0 at both corners | 0 | 0 | equivalent |
 | vdf_round | 442e668 | 20,420 | 2,421 | 50% | 89 | 29 | 1,018 | 46 | 0 at both corners | 0 | 0 | same |
-| vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 | same |
+| vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 | equivalent |
 | vdf_cvt | c217bde | 3,268 | 451 | 55% | 1,183 | 27 | 1,505 | 48 | 0 at both corners | 0 | 0 | same |
 | vdf_unpack_lane | 360325d | 8,983 | 1,112 | 51% | 445 | 52 | 776 | 48 | 0 at both corners | 0 | 0 | same |
 | vdf_glue | 295499f | 3,719 | 272 | 3% | 490 | 328 | 744 | 295 | 0 at both corners | 0 | 0 | same |
-| vdf_issue | 043c967 | 14,521 | 1,797 | 56% | 281 | 20 | 696 | 28 | 0 at both corners | 0 | 0 | same |
+| vdf_issue | 043c967 | 14,521 | 1,797 | 56% | 281 | 20 | 696 | 28 | 0 at both corners | 0 | 0 | equivalent with map |
 | vdf_unpack_glue | b21b7ed | 5,514 | 510 | 6% | 879 | 43 | 960 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_div | b21b7ed | 35,744 | 3,940 | 52% | 30 | 35 | 831 | 49 | 0 at both corners | 0 | 0 | equivalent |
 | vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 | same |
@@ -196,22 +196,23 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 | equivalent with map |
 | vdf_unpack_convert | 5d7d4a8 | 26,412 | 3,398 | 52% | 154 | 44 | 1,038 | 45 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
+| vdf_mul_glue | e8deb3c | 40,622 | 4,912 | 29% | 154 | 44 | 645 | 18 | 0 at both corners | 0 | 0 | equivalent with map |
 | vdf_retire_glue | e8deb3c | 27,520 | 3,374 | 53% | -1 | 30 | 533 | 51 | -2 at WC, 0 at BC | 0 | 0 | same |
 | vdf_lsq | 043c967 | 32,306 | 3,907 | 52% | -1 | 35 | 516 | 52 | -1 at WC, 0 at BC | 0 | 0 | same |
 
-Twenty partitions have been laid out to the end. The cells include the tap cells and the buffers of timing repair. vdf_mul_glue is not laid out to the end, and its netlist on this tree is equivalent to that of commit e8deb3c, with the map of its numbered registers. vdf_retire_glue and vdf_lsq miss setup at the slow corner, as the known issues explain.
+Twenty-one partitions have been laid out to the end. The cells include the tap cells and the buffers of timing repair. vdf_retire_glue and vdf_lsq miss setup at the slow corner, as the known issues explain.
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because `make pnr` has not laid out vdf_mul_glue to the end, and the layouts of vdf_lsq and vdf_retire_glue miss setup at the slow corner by 1 ps.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because the layouts of vdf_lsq and vdf_retire_glue miss setup at the slow corner by 1 ps.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`make test`, top_div_latency). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format (x = 10^(p-1) at exponent p, y = 10^p - 1), a remainder with p+1 iterations and a p-digit quotient. Without it the drawn remainders of that test reach 22 and 40 cycles.
-- `make pnr` has not laid out vdf_mul_glue to the end, because both runs of its detailed route were stopped by the machine that ran them, not by a fault of the design, and a third run has not been made. Its best figures are its synthesis slacks, +193 ps at the slow corner and +37 ps of hold at the fast corner. Its netlist on this tree is equivalent to the one whose layout was started.
 - The layout of vdf_lsq misses setup at the slow corner by 1 ps (1 ps in total, one output) on the port-to-port path from `i_src_reg` to `o_lsq_sb` (`make pnr`). The SDC of `make synth` leaves that path 40% of the period, while in the joined netlists it meets setup with +579 ps or more. The layout meets hold at both corners and setup at the fast corner, with no DRC violation.
 - The layout of vdf_retire_glue misses setup at the slow corner by 1 ps (2 ps in total) on the port-to-port path from `i_src_reg` to `o_cb_sb` (`make pnr`), for the same reason as vdf_lsq. Its pick of the youngest CB entry is a double search from the tail. The fix is the entry order decoded from the tail register that vdf_lsq uses, which moved the worst path of vdf_lsq from +112 to +285 ps in synthesis.
 - The split of vdf_elem costs 3,325 cells in `make synth`, because the hierarchical synthesis keeps vdf_elem_reduce as a module of its own and shares no logic across its ports. The worst slack of vdf_elem fell from +424 to +229 ps. The layout partitions of vdf_elem are not affected, because the glue step flattens vdf_elem_reduce into vdf_elem_glue.
 - Five drawn mutants (M02, M27, M34, M38 and M58) are not in the table of `make mutants`, because they do not build. The verification manual gives the reason for each, and the other rows that left the table (*Verification*, *Mutants*).
+- The LSQ has 16 entries, not the 8 of the requirements, because a load holds its entry until it commits in program order, about 16 cycles behind an FMA stream. With 8 entries dispatch stalls to about 0.5 operations per cycle on a stream of FMAs with one load each (*Design review*).
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle (`make test`). With load data 15 cycles after dispatch, a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue. No result is affected.
@@ -226,7 +227,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
 - `.ci/run` took 2,901 s (48.4 minutes) on 2 cores, well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` missed the ten minutes on 2 cores (677 s). That run was on commit c610f07, before the eight tests added since and the draw over the older-load lookup, which add about 15 s to `make test` and six mutant builds to `make mutants` on 2 cores. On 6 cores `.ci/run` took 885 s (14.8 minutes).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
-- vdf_hold, vdf_issue and vdf_reserve write the flush test inline instead of calling `flushed` of vdf_pkg. In vdf_hold the call changes the netlist that `make synth-vdf_hold` gives, although not its logic, and vdf_issue was being laid out again when the other modules changed. None of this changes a result.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
 - The top-level testbench sees the value of an elementary result only in its register write at commit, because the report carries no value and the unit may give any of three results. The reports of operations that read such a result are therefore checked at that commit, not when they arrive.
