@@ -1,7 +1,7 @@
 Interface
 =========
 
-Vilaine-DFPU executes IEEE 754-2008 decimal64 and decimal128 arithmetic in the DPD and BID encodings for one core. The core dispatches decoded operations in program order on an operation lane and a memory lane. The unit reads its own register file of 32 registers of 128 bits, reports each completion to the core, and changes its registers and status register only when the core commits the operation's tag. This manual specifies everything seen at the ports of ``vdf_top``, enough to verify the block from.
+Vilaine-DFPU executes IEEE 754-2008 decimal64 and decimal128 arithmetic in the DPD and BID encodings for one core. The core dispatches decoded operations in program order on an operation lane and a memory lane. The unit reads its own register file of 32 registers of 128 bits, reports each completion to the core, and changes its registers and status register only when the core commits the operation's tag. Everything seen at the ports of ``vdf_top`` is specified here, enough to verify the block from.
 
 The unit has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. Every signal is sampled at the rising edge.
 

@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-This manual describes the units inside ``vdf_top``, the records that pass between them, and the cycle-level contracts that the reservation table relies on. The behaviour seen at the ports is specified in the interface manual, and where the two differ the interface manual decides.
+``vdf_top`` contains the issue queue, the decode lanes, the pipes, the round stage, the completion buffer and the load and store queue, which pass operations to each other as the records given below. The reservation table relies on the cycle-level contracts of each unit. The behaviour seen at the ports is specified in the interface manual, and where the two differ the interface manual decides.
 
 Cycle numbering
 ---------------
