@@ -692,16 +692,80 @@
     b = finite_image(fmt, 1'b0, 128'd1, format_min_exponent(fmt));
   endfunction
 
-  // Remainders whose integer quotient has more than p digits take a cycle per extra digit, so
-  // this figure is printed and only held to the watchdog.
-  task measure_long_remainder(logic [FMT_W-1:0] fmt);
-    data_t a;
-    data_t b;
+  // A p-digit dividend and a divisor of 1 to p digits, placed at a random height in the exponent
+  // range so that the integer quotient has the given number of digits.
+  function void long_remainder_operands(logic [FMT_W-1:0] fmt, int digits, output data_t a,
+                                        output data_t b);
+    int p = vdf_stimulus::precision(fmt);
+    int divisor_digits = vdf_stimulus::urange(1, p);
+    int low = format_min_exponent(fmt) + divisor_digits - 1;
+    int high = format_max_exponent(fmt) + divisor_digits - 1;
+    int divisor_lead;
+    if (low < format_min_exponent(fmt) + p - digits) low = format_min_exponent(fmt) + p - digits;
+    if (high > format_max_exponent(fmt) + p - digits) high = format_max_exponent(fmt) + p - digits;
+    divisor_lead = vdf_stimulus::urange(low, high);
+    a = finite_image(fmt, coin_flip(), drawn_coefficient(p), divisor_lead + digits - p);
+    b = finite_image(fmt, coin_flip(), drawn_coefficient(divisor_digits),
+                     divisor_lead - divisor_digits + 1);
+  endfunction
+
+  // Exponent of the leading digit of a finite nonzero operand. The model widens the image to
+  // decimal128 BID and keeps its exponent, so one field layout serves all four encodings.
+  function bit leading_exponent(logic [FMT_W-1:0] fmt, data_t image, output int exponent);
+    bit [127:0] wide;
+    bit [63:0] int_result;
+    bit [63:0] new_status;
+    int unsigned flags;
+    int unsigned trap;
+    int unsigned cause;
+    int unsigned writes_reg;
+    int unsigned new_status_valid;
+    logic [127:0] coefficient;
+    vdf_model_exec(32'(OP_CVT_D128BID), 32'(fmt), 32'(RM_TIES_EVEN), image, '0, '0, '0, SR_RESET,
+                   wide, int_result, flags, trap, cause, writes_reg, new_status_valid, new_status);
+    coefficient = {15'd0, wide[112:0]};
+    exponent = 0;
+    if (wide[126:125] == 2'b11 || coefficient == 0) return 1'b0;
+    exponent = int'(wide[126:113]) - BIAS_D128 + value_digits(coefficient) - 1;
+    return 1'b1;
+  endfunction
+
+  // n = Ex - Ey + 1 of the microarchitecture manual, or 0 when an operand is not finite nonzero
+  function int quotient_digits(logic [FMT_W-1:0] fmt, data_t a, data_t b);
+    int dividend_lead;
+    int divisor_lead;
+    if (!leading_exponent(fmt, a, dividend_lead) || !leading_exponent(fmt, b, divisor_lead))
+      return 0;
+    return dividend_lead - divisor_lead + 1;
+  endfunction
+
+  // the Latency section grants one cycle per integer-quotient digit beyond p
+  function int remainder_extra_cycles(logic [FMT_W-1:0] fmt, int digits);
+    int p = vdf_stimulus::precision(fmt);
+    return digits > p ? digits - p : 0;
+  endfunction
+
+  // A remainder whose integer quotient may pass p digits, held to the divide figures of the
+  // Latency table plus the extra cycles. Its quotient can take up to 12,321 iterations, so the
+  // watchdog is raised for it.
+  task measure_long_remainder(logic [FMT_W-1:0] fmt, data_t a, data_t b, string label);
     vdf_instr target;
     int saved_watchdog = core.watchdog_limit;
     int spent = 0;
-    int difference = format_max_exponent(fmt) - format_min_exponent(fmt);
-    largest_remainder_operands(fmt, a, b);
+    int digits = quotient_digits(fmt, a, b);
+    int extra = remainder_extra_cycles(fmt, digits);
+    int unit_limit = divider_unit_limit(fmt) + extra;
+    int report_limit = divider_report_limit(OP_REM, fmt) + extra;
+    int unit_cycles = -1;
+    int report_cycles = -1;
+    string operands = $sformatf("a %032h b %032h", a, b);
+
+    if (digits < 1) begin
+      core.fail($sformatf(
+                "%0s remainder (%0s): no quotient length from the operands, %0s",
+                format_words(fmt), label, operands));
+      return;
+    end
     core.push(load_operand(5'd1, fmt, a));
     core.push(load_operand(5'd2, fmt, b));
     core.drain();
@@ -713,30 +777,48 @@
       core.step();
       if (target.accepted) spent++;
     end
+
     if (!target.reported) begin
       core.fail($sformatf(
-                "%0s remainder with exponent difference %0d did not complete within %0d cycles",
-                format_words(
-                    fmt
-                ),
-                difference,
-                DIV_REM_WATCHDOG
-                ));
+                "%0s remainder (%0s), %0d quotient digits, did not complete within %0d cycles, %0s",
+                format_words(fmt), label, digits, DIV_REM_WATCHDOG, operands));
       // recover the unit for the rest of the test
       core.request_reset(2);
       core.run(4);
     end else begin
       longint entry = div_entry_cycle[target.tag];
       longint leave = div_exit_cycle[target.tag];
-      int unit_cycles = entry >= target.accept_cycle && leave > entry ? int'(leave - entry) : -1;
-      core.pass();
+      if (entry >= target.accept_cycle && leave > entry) unit_cycles = int'(leave - entry);
+      report_cycles = int'(target.report_cycle - target.accept_cycle);
       $display(
-          "measure: %0s remainder, largest exponent difference %0d, %0d cycles in vdf_div, dispatch to report %0d cycles (not held to the Latency table, watchdog %0d)",
-          format_words(fmt), difference, unit_cycles,
-          int'(target.report_cycle - target.accept_cycle), DIV_REM_WATCHDOG);
+          "measure: %0s remainder, %0s, %0d quotient digits, %0d cycles in vdf_div (limit %0d), dispatch to report %0d cycles (limit %0d)",
+          format_words(fmt), label, digits, unit_cycles, unit_limit, report_cycles, report_limit);
+      if (unit_cycles >= 0 && unit_cycles <= unit_limit) core.pass();
+      else
+        core.fail($sformatf(
+                  "%0s remainder (%0s), %0d quotient digits: %0d cycles in vdf_div, limit %0d, %0s",
+                  format_words(fmt), label, digits, unit_cycles, unit_limit, operands));
+      if (report_cycles <= report_limit) core.pass();
+      else
+        core.fail($sformatf(
+                  "%0s remainder (%0s), %0d quotient digits: dispatch to report %0d cycles, limit %0d, %0s",
+                  format_words(fmt), label, digits, report_cycles, report_limit, operands));
     end
     core.drain();
     core.watchdog_limit = saved_watchdog;
+  endtask
+
+  task measure_long_remainders(logic [FMT_W-1:0] fmt);
+    int lengths[$];
+    data_t a;
+    data_t b;
+    if (fmt[1]) lengths = '{20, 35, 100, 1000, 4000};
+    else lengths = '{17, 20, 100, 500};
+    foreach (lengths[i]) begin
+      long_remainder_operands(fmt, lengths[i], a, b);
+      measure_long_remainder(fmt, a, b, "intermediate exponent difference");
+      if (core.hung) return;
+    end
   endtask
 
   // Flush a long remainder part way through and take the replayed remainder out of the program,
@@ -840,6 +922,8 @@
   endtask
 
   task test_div_latency();
+    data_t a;
+    data_t b;
     fork
       watch_div();
     join_none
@@ -854,8 +938,11 @@
       measure_divider(OP_REM, fmt);
       if (core.hung) return;
     end
-    measure_long_remainder(FMT_D64_DPD);
-    measure_long_remainder(FMT_D128_BID);
+    for (int f = 0; f < 4; f++) measure_long_remainders(FMT_W'(f));
+    largest_remainder_operands(FMT_D64_DPD, a, b);
+    measure_long_remainder(FMT_D64_DPD, a, b, "largest exponent difference");
+    largest_remainder_operands(FMT_D128_BID, a, b);
+    measure_long_remainder(FMT_D128_BID, a, b, "largest exponent difference");
     flush_long_remainder(FMT_D64_BID, 300, 1'b0);
     flush_long_remainder(FMT_D64_DPD, 500, 1'b1);
     flush_long_remainder(FMT_D128_DPD, 2000, 1'b0);
