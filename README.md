@@ -68,7 +68,7 @@ Pairs of figures are decimal64 and decimal128.
 | divide, cycles in vdf_div (worst over hard operands) | at most 24, 44 | 23, 41 | `make test` | top_div_latency |
 | square root, cycles in vdf_div | at most 24, 44 | 21, 39 | `make test` | top_div_latency |
 | remainder with at most p quotient digits, cycles in vdf_div | at most 24, 44 | 23, 41 | `make test` | top_div_latency |
-| remainder with more than p quotient digits, cycles in vdf_div | 24, 44 plus one per digit beyond p (interface manual), 791 and 12,331 at the largest exponent difference | 789, 12,327 at the largest exponent difference | `make test` | top_div_latency |
+| remainder with more than p quotient digits, cycles in vdf_div | 24, 44 (missed, see the known issues); the interface manual adds one cycle per digit beyond p, 791 and 12,331 at the largest exponent difference | 789, 12,327 at the largest exponent difference | `make test` | top_div_latency |
 | remainder with more than p quotient digits, dispatch to report | 30, 51 plus one per digit beyond p (interface manual), 797 and 12,339 (two BID sources) at the largest exponent difference | 795, 12,335 (BID) at the largest exponent difference | `make test` | top_div_latency |
 | exp, cycles in vdf_elem (worst) | at most 48, 100 | 39, 58 | `make test` | top_elem_latency |
 | 10^x, cycles in vdf_elem | at most 48, 100 | 39, 58 | `make test` | top_elem_latency |
