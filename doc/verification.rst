@@ -219,26 +219,38 @@ M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. It took 885 s (14.8 minutes) on 6 cores, in a fresh clone with an empty HOME, on commit df6a6d7, whose RTL and testbench are those of this tree.
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken in a fresh clone with an empty HOME, restricted to 2 and to 4 cores. The 2-core run was on commit 8838428 and the 4-core run on commit eca8c86, whose RTL is that of this tree. Between the two, ``ctrl_lsq_held``, ``top_regpress`` and the long remainders of ``top_div_latency`` joined ``make test``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Time (s)
+     - 2 cores (s)
+     - 4 cores (s)
    * - lint
-     - 16
+     - 13
+     - 12
    * - elab
-     - 16
+     - 21
+     - 14
    * - test
-     - 316
+     - 420
+     - 286
    * - coverage
+     - 2
      - 3
    * - formal
-     - 52
+     - 49
+     - 50
    * - formal-sim
-     - 9
+     - 21
+     - 14
    * - mutants
-     - 268
+     - 893
+     - 416
    * - accuracy
-     - 205
+     - 580
+     - 259
+   * - total
+     - 1,999
+     - 1,054

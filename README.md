@@ -90,7 +90,7 @@ Pairs of figures are decimal64 and decimal128.
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 1.000 (data within 13 cycles) | `make test` | ctrl_tput_fma |
 | decimal64 FMA with one load per cycle, modelled pipes | 1 per cycle | 0.887 (data at 15 cycles) | `make test` | ctrl_tput_fma_load15 |
 
-`top_elem_worst` places multiplies and adds where the booking rules make the borrowed passes and the result request wait longest, over all alignments. The monitor that checks the bound in the top-level tests covers the 23 tests that issue elementary operations, `top_stress` among them.
+`top_elem_worst` places multiplies and adds where the booking rules make the borrowed passes and the result request wait longest, over all alignments. The monitor that checks the bound is bound into every top-level test, and so holds each test that issues elementary operations, `top_stress` and `top_regpress` among them.
 
 ### Accuracy
 
@@ -110,7 +110,7 @@ Pairs of figures are decimal64 and decimal128.
 | RTL branch coverage | 90% | 100% (1,357 of 1,357) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured on commit 686a036 over all tests, counted from the first release of reset. The figures are taken after 57 listed exclusions (1,156 lines and 947 branch arms, most of them the generated constant tables).
+Coverage was measured by `.ci/run` on commit eca8c86 over all tests, counted from the first release of reset. The figures are taken after 57 listed exclusions (1,156 lines and 947 branch arms, most of them the generated constant tables).
 
 ### Formal
 
@@ -144,7 +144,7 @@ The netlists are those of `make synth` on commit 59e8e77, whose RTL is that of t
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
 | planted bugs caught | every planted bug caught | 4 (P01 to P04) | `make mutants` |
 
-The table has 74 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit 8838428, whose RTL is that of this tree.
+The table has 74 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit eca8c86, whose RTL is that of this tree.
 
 ### Synthesis
 
@@ -226,7 +226,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` took 2,901 s (48.4 minutes) on 2 cores, well inside the 120 minutes of CI but not the half hour that the requirements aim at, and `make test` missed the ten minutes on 2 cores (677 s). That run was on commit c610f07, before the eight tests added since and the draw over the older-load lookup, which add about 15 s to `make test` and six mutant builds to `make mutants` on 2 cores. On 6 cores `.ci/run` took 885 s (14.8 minutes).
+- `.ci/run` took 1,999 s (33.3 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 420 s there, inside its ten minutes. On 4 cores it took 1,054 s (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
