@@ -85,8 +85,8 @@ The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt,
      - 64
    * - vdf_retire_glue
      - 1
-     - 25,974
-     - 81
+     - 26,331
+     - 496
      - 50
    * - vdf_elem_iter
      - 1
@@ -119,7 +119,7 @@ The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt,
      - 863
      - 267
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and vdf_retire_glue on commit d4a08e3. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
 
 Layout
 ------
@@ -205,9 +205,9 @@ vdf_div and vdf_add give different netlists on this tree, because the helpers mo
 Source lookup paths
 -------------------
 
-The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest to ``o_cb_sb``. The SDC of ``make synth`` leaves such a path 40% of the period. In the joined netlists of ``make synth`` both paths run from registers of vdf_issue back into vdf_issue and meet setup with +579 ps or more.
+The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest writer to ``o_cb_sb``. The SDC of ``make synth`` leaves such a path 40% of the period. In the joined netlists of ``make synth`` both paths run from registers of vdf_issue back into vdf_issue.
 
-The lookup of vdf_lsq compares no tags. Each IQ entry carries the set of LSQ loads older than its operation, and the youngest match is picked with an entry order decoded from the tail register (see *vdf_issue*, *Operand select* in the microarchitecture manual). This gives +285 ps in ``make synth-vdf_lsq``, against +112 ps for the double search from the tail with tag compares, whose layout on commit 010bf5f missed setup at the slow corner by 8 ps (44 ps in total over 14 outputs). The pick of vdf_retire is a double search from the tail, and the same change to the CB pick is the fix.
+Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. In ``make synth-vdf_lsq`` this gives +473 ps, and in ``make synth-vdf_retire_glue`` +496 ps. The layouts before the change missed setup at the slow corner by 1 ps on these paths (vdf_lsq on commit 043c967 and vdf_retire_glue on commit e8deb3c), and the first layout of vdf_lsq, with tag compares on the path, by 8 ps on commit 010bf5f.
 
 Generated tables
 ----------------

@@ -198,7 +198,7 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_unpack_convert | 5d7d4a8 | 26,412 | 3,398 | 52% | 154 | 44 | 1,038 | 45 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
 | vdf_mul_glue | e8deb3c | 40,622 | 4,912 | 29% | 154 | 44 | 645 | 18 | 0 at both corners | 0 | 0 | equivalent with map |
-| vdf_retire_glue | e8deb3c | 27,520 | 3,374 | 53% | -1 | 30 | 533 | 51 | -2 at WC, 0 at BC | 0 | 0 | same |
+| vdf_retire_glue | d4a08e3 | 27,387 | 3,413 | 52% | 38 | 38 | 601 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_lsq | 043c967 | 32,306 | 3,907 | 52% | -1 | 35 | 516 | 52 | -1 at WC, 0 at BC | 0 | 0 | same |
 
 Twenty-one partitions have been laid out to the end. The cells include the tap cells and the buffers of timing repair. vdf_retire_glue and vdf_lsq miss setup at the slow corner, as the known issues explain.
@@ -210,7 +210,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`make test`, top_div_latency). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format (x = 10^(p-1) at exponent p, y = 10^p - 1), a remainder with p+1 iterations and a p-digit quotient. Without it the drawn remainders of that test reach 22 and 40 cycles.
 - The layout of vdf_lsq misses setup at the slow corner by 1 ps (1 ps in total, one output) on the port-to-port path from `i_src_reg` to `o_lsq_sb` (`make pnr`). The SDC of `make synth` leaves that path 40% of the period, while in the joined netlists it meets setup with +579 ps or more. The layout meets hold at both corners and setup at the fast corner, with no DRC violation.
-- The layout of vdf_retire_glue misses setup at the slow corner by 1 ps (2 ps in total) on the port-to-port path from `i_src_reg` to `o_cb_sb` (`make pnr`), for the same reason as vdf_lsq. Its pick of the youngest CB entry is a double search from the tail. The fix is the entry order decoded from the tail register that vdf_lsq uses, which moved the worst path of vdf_lsq from +112 to +285 ps in synthesis.
 - The split of vdf_elem costs 3,325 cells in `make synth`, because the hierarchical synthesis keeps vdf_elem_reduce as a module of its own and shares no logic across its ports. The worst slack of vdf_elem fell from +424 to +229 ps. The layout partitions of vdf_elem are not affected, because the glue step flattens vdf_elem_reduce into vdf_elem_glue.
 - Five drawn mutants (M02, M27, M34, M38 and M58) are not in the table of `make mutants`, because they do not build. The verification manual gives the reason for each, and the other rows that left the table (*Verification*, *Mutants*).
 - The LSQ has 16 entries, not the 8 of the requirements, because a load holds its entry until it commits in program order, about 16 cycles behind an FMA stream. With 8 entries dispatch stalls to about 0.5 operations per cycle on a stream of FMAs with one load each (*Design review*).
