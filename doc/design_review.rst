@@ -121,8 +121,8 @@ The architecture was reviewed before design work against the requirements alone,
      - ``top_elem_latency``
    * - The youngest older load was found by comparing the tag of the issuing operation with the tag of every LSQ entry, in the issue cycle, between the ports of vdf_lsq. The layout of vdf_lsq missed setup at the slow corner by 8 ps on that path.
      - medium
-     - Each IQ entry carries the set of LSQ loads older than its operation, captured at dispatch and masked with the loads still held, and vdf_lsq picks the youngest match with an entry order decoded from the tail register, so the lookup compares no tags.
-     - ``make synth-vdf_lsq`` and ``make pnr-vdf_lsq`` (1 ps short at the slow corner, see the known issues), ``ctrl_lsq_realloc``, ``ctrl_lsq_pair``, ``ctrl_lsq_wrap``, ``ctrl_lsq_flush``, ``ctrl_lsq_reset`` and ``top_lsq_lookup``, and the older-load assertions of vdf_issue
+     - Each IQ entry carries the set of LSQ loads older than its operation, captured at dispatch and masked with the loads still held, so the lookup compares no tags. vdf_lsq, and vdf_retire for the CB, pick the one candidate that no younger entry of the same register hides, decided from registers alone, so the path holds one register compare and the multiplexer.
+     - ``make synth-vdf_lsq``, ``make pnr-vdf_lsq`` and ``make pnr-vdf_retire_glue`` (setup and hold met at both corners), ``ctrl_cb_lookup``, ``top_cb_lookup``, ``top_regpress``, ``ctrl_lsq_realloc``, ``ctrl_lsq_pair``, ``ctrl_lsq_wrap``, ``ctrl_lsq_flush``, ``ctrl_lsq_reset`` and ``top_lsq_lookup``, and the older-load assertions of vdf_issue
    * - A load committed in lane 0 beside a writer of the same register in lane 1, and kept in its entry behind a store that waits for the load-store unit, would still be taken as the producer of a reader dispatched in that cycle if the lookup kept every occupied entry.
      - low
      - The lookup masks the set with ``o_loads``, which holds uncommitted loads only, and the manual says so.

@@ -207,7 +207,7 @@ Source lookup paths
 
 The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest writer to ``o_cb_sb``. The SDC of ``make synth`` leaves such a path 40% of the period. In the joined netlists of ``make synth`` both paths run from registers of vdf_issue back into vdf_issue.
 
-Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. In ``make synth-vdf_lsq`` this gives +473 ps, and in ``make synth-vdf_retire_glue`` +496 ps. The layouts before the change missed setup at the slow corner by 1 ps on these paths (vdf_lsq on commit 043c967 and vdf_retire_glue on commit e8deb3c), and the first layout of vdf_lsq, with tag compares on the path, by 8 ps on commit 010bf5f.
+Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. In ``make synth-vdf_lsq`` this gives +473 ps, and in ``make synth-vdf_retire_glue`` +496 ps. The layouts on commit d4a08e3 meet setup at the slow corner with +62 ps in vdf_lsq and +38 ps in vdf_retire_glue. The layouts before the change missed it by 1 ps on these paths (vdf_lsq on commit 043c967 and vdf_retire_glue on commit e8deb3c), and the first layout of vdf_lsq, with tag compares on the path, by 8 ps on commit 010bf5f.
 
 Generated tables
 ----------------

@@ -207,7 +207,7 @@ M48, M49, M50, M53 and M68 left the table because their lines are gone.
 
 When the helpers moved into the packages and vdf_add and vdf_elem were split, 47 rows moved with their statements and none left the table. M16, M22, M29 and M30 mutate vdf_add_special, M65 mutates vdf_elem_reduce and M73 mutates vdf_elem_types_pkg. Where the move rewrote a statement, the row applies the same fault to the new text (M16, M17, M22, M28, M29, M39, M65 and M73). M65 targets the compare of the state register with the decode state. That compare sits on a port connection of vdf_elem_reduce, where the row negates the load condition ``i_decode``.
 
-M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq, all from control files.
+M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq, all from control files. M81 to M86 were drawn from the lines that the register-only producer picks added to vdf_lsq and vdf_retire, also from control files. M83 runs a loop of vdf_lsq one step past the vector, which writes nothing, and eqy proves it equivalent.
 
 Waivers and notable rows
 ~~~~~~~~~~~~~~~~~~~~~~~~

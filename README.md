@@ -17,6 +17,12 @@ Vilaine-DFPU is an IEEE 754-2008 decimal floating-point unit for decimal64 and d
 
 The interface is specified in the interface manual (*Interface*), the units in the microarchitecture manual (*Microarchitecture*), whose section *Elementary function numerics* gives the numerical analysis of exp, ln, log10 and 10^x, and the review of the architecture in *Design review*. The testbenches and checks are described in the verification manual (*Verification*), and the synthesis and layout flow in the implementation manual (*Implementation*). The manuals are in `doc`. Software sees the status register through `include/vdf_regs.h`.
 
+## Release 1.0
+
+This tree is release 1.0 of Vilaine-DFPU. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`. `make synth` meets setup and hold at the slow and fast corners, `make gate` passes on its netlists, and `make pnr` has laid out all 21 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner. Each figure under Measured results names the make target that measured it.
+
+Three figures of the requirements are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, and `.ci/run` takes 33 minutes on 2 cores against the half hour aimed at. The later work of the requirements is not part of this release: correctly rounded conversion between binary64 and decimal64, residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
+
 ## Features
 
 Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the top level.
@@ -199,17 +205,16 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
 | vdf_mul_glue | e8deb3c | 40,622 | 4,912 | 29% | 154 | 44 | 645 | 18 | 0 at both corners | 0 | 0 | equivalent with map |
 | vdf_retire_glue | d4a08e3 | 27,387 | 3,413 | 52% | 38 | 38 | 601 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_lsq | 043c967 | 32,306 | 3,907 | 52% | -1 | 35 | 516 | 52 | -1 at WC, 0 at BC | 0 | 0 | same |
+| vdf_lsq | d4a08e3 | 34,010 | 4,033 | 51% | 62 | 43 | 580 | 53 | 0 at both corners | 0 | 0 | same |
 
-Twenty-one partitions have been laid out to the end. The cells include the tap cells and the buffers of timing repair. vdf_retire_glue and vdf_lsq miss setup at the slow corner, as the known issues explain.
+All 21 partitions of `PNR_PARTITIONS` have been laid out to the end, with every net routed, no router DRC violation and no negative setup or hold slack at either corner. The cells include the tap cells and the buffers of timing repair.
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI. The block is not yet claimed as release 1.0, because the layouts of vdf_lsq and vdf_retire_glue miss setup at the slow corner by 1 ps.
+Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`make test`, top_div_latency). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format (x = 10^(p-1) at exponent p, y = 10^p - 1), a remainder with p+1 iterations and a p-digit quotient. Without it the drawn remainders of that test reach 22 and 40 cycles.
-- The layout of vdf_lsq misses setup at the slow corner by 1 ps (1 ps in total, one output) on the port-to-port path from `i_src_reg` to `o_lsq_sb` (`make pnr`). The SDC of `make synth` leaves that path 40% of the period, while in the joined netlists it meets setup with +579 ps or more. The layout meets hold at both corners and setup at the fast corner, with no DRC violation.
 - The split of vdf_elem costs 3,325 cells in `make synth`, because the hierarchical synthesis keeps vdf_elem_reduce as a module of its own and shares no logic across its ports. The worst slack of vdf_elem fell from +424 to +229 ps. The layout partitions of vdf_elem are not affected, because the glue step flattens vdf_elem_reduce into vdf_elem_glue.
 - Five drawn mutants (M02, M27, M34, M38 and M58) are not in the table of `make mutants`, because they do not build. The verification manual gives the reason for each, and the other rows that left the table (*Verification*, *Mutants*).
 - The LSQ has 16 entries, not the 8 of the requirements, because a load holds its entry until it commits in program order, about 16 cycles behind an FMA stream. With 8 entries dispatch stalls to about 0.5 operations per cycle on a stream of FMAs with one load each (*Design review*).
