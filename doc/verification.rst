@@ -219,7 +219,7 @@ M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken in a fresh clone with an empty HOME, restricted to 2 and to 4 cores. The 2-core run was on commit 8838428 and the 4-core run on commit eca8c86, whose RTL is that of this tree. Between the two, ``ctrl_lsq_held``, ``top_regpress`` and the long remainders of ``top_div_latency`` joined ``make test``.
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken in a fresh clone with an empty HOME, restricted to 2 and to 4 cores and on all 8 cores. The 2-core run was on commit 8838428, the 4-core run on commit eca8c86 and the 8-core run on commit 12f89a3, whose RTL and testbench are those of this tree. Between the two, ``ctrl_lsq_held``, ``top_regpress`` and the long remainders of ``top_div_latency`` joined ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -227,30 +227,40 @@ Continuous integration
    * - Target
      - 2 cores (s)
      - 4 cores (s)
+     - 8 cores (s)
    * - lint
      - 13
      - 12
+     - 17
    * - elab
      - 21
      - 14
+     - 16
    * - test
      - 420
      - 286
+     - 252
    * - coverage
      - 2
+     - 3
      - 3
    * - formal
      - 49
      - 50
+     - 33
    * - formal-sim
      - 21
      - 14
+     - 6
    * - mutants
      - 893
      - 416
+     - 202
    * - accuracy
      - 580
      - 259
+     - 147
    * - total
      - 1,999
      - 1,054
+     - 676
