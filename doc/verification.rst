@@ -219,7 +219,7 @@ M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken in a fresh clone with an empty HOME, restricted to 2 and to 4 cores and on all 8 cores. The 2-core run was on commit 8838428, the 4-core run on commit eca8c86 and the 8-core run on commit 12f89a3, whose RTL and testbench are those of this tree. Between the two, ``ctrl_lsq_held``, ``top_regpress`` and the long remainders of ``top_div_latency`` joined ``make test``.
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken in a fresh clone with an empty HOME, restricted to 2 and to 4 cores and on all 8 cores. The 2-core run was on commit 8838428, the 4-core run on commit eca8c86 and the 8-core run on commit 12f89a3, whose RTL and testbench are those of this tree. After the 2-core run, ``ctrl_lsq_held``, ``top_regpress`` and the long remainders of ``top_div_latency`` joined ``make test``.
 
 .. list-table::
    :header-rows: 1
