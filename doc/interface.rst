@@ -337,6 +337,14 @@ Operations
      - convert to packed decimal, low and high register
      - a
      - packed digits of the coefficient (see Packed decimal)
+   * - 2C
+     - convert from binary64
+     - ``i_op_int``
+     - decimal64, correctly rounded (see Binary64 conversions)
+   * - 2D
+     - convert to binary64
+     - a
+     - integer result, the binary64 image, correctly rounded
    * - 30
      - read status register
      - none
@@ -401,6 +409,70 @@ Conversions
 ~~~~~~~~~~~
 
 The conversions between decimal formats and encodings round in the operation's direction when narrowing and raise the usual flags. Conversion to an integer rounds to an integral value in the operation's direction. A negative operand that rounds to zero gives 0 for both the signed and the unsigned conversion. A NaN, an infinity or a value outside the integer range raises invalid and returns 0x8000000000000000 for signed and 0 for unsigned, and an inexact conversion raises inexact. Conversion from an integer gives exponent 0 and rounds to p digits where needed.
+
+Binary64 conversions
+~~~~~~~~~~~~~~~~~~~~
+
+Opcode 2C converts the binary64 image in ``i_op_int`` to decimal64 and writes it to the destination, and opcode 2D converts the decimal64 operand a to binary64 and returns the image as the integer result of the report, writing no register. The binary64 image has the sign in bit 63, the biased exponent in bits 62:52 and the trailing significand in bits 51:0, of which bit 51 is the quiet bit of a NaN. The format field names the decimal side, decimal64 DPD or BID. With a decimal128 format either opcode is an illegal operation. Both conversions are correctly rounded in the operation's rounding direction, and their flags and traps follow the rules of this manual.
+
+Every finite binary64 value lies inside the decimal64 normal range, so a conversion to decimal64 raises only inexact and invalid. An exact result takes the exponent closest to 0 that its coefficient allows, and an inexact one has 16 digits.
+
+.. list-table:: Binary64 to decimal64
+   :header-rows: 1
+
+   * - Source
+     - Result
+     - Flags
+   * - 0.5 (0x3FE0000000000000)
+     - 5 with exponent -1
+     - none
+   * - 2^70 (0x4450000000000000)
+     - 1180591620717411 with exponent 6 under roundTiesToEven
+     - inexact
+   * - 1E+20 (0x4415AF1D78B58C40)
+     - 1000000000000000 with exponent 5
+     - none
+   * - +0 or -0
+     - zero of the same sign with exponent 0
+     - none
+   * - infinity
+     - infinity of the same sign
+     - none
+   * - quiet NaN
+     - quiet NaN of the same sign, with payload bits 50:0 of the source as an integer when it is below 10^15, and payload 0 otherwise
+     - none
+   * - signaling NaN
+     - the same quiet NaN
+     - invalid
+
+A conversion to binary64 rounds to 53 significant bits. Tininess is detected before rounding, so a nonzero value below 2^-1022 in magnitude is tiny, and a tiny result is rounded at 2^-1074 and can round to zero or to 2^-1022. A result whose magnitude after rounding to 53 bits with an unbounded exponent reaches 2^1024 overflows.
+
+.. list-table:: Decimal64 to binary64
+   :header-rows: 1
+
+   * - Source
+     - Result
+     - Flags
+   * - finite nonzero
+     - correctly rounded binary64
+     - inexact when rounded, underflow when tiny and inexact
+   * - overflowing
+     - infinity under roundTiesToEven and roundTiesToAway, and under a directed rounding toward the sign's infinity, otherwise the largest finite value (0x7FEFFFFFFFFFFFFF) with the sign
+     - overflow, inexact
+   * - zero of any exponent
+     - zero of the same sign
+     - none
+   * - infinity
+     - infinity of the same sign
+     - none
+   * - quiet NaN
+     - quiet NaN of the same sign with exponent field all ones, bit 51 set and the decimal payload as an integer in bits 50:0
+     - none
+   * - signaling NaN
+     - the same quiet NaN
+     - invalid
+
+A decimal payload is read as the standard says, so a payload of 10^15 or more (or a non-canonical declet) is read as its standard value, and every decimal64 payload fits the 51 bits. Examples under roundTiesToEven: 3E-324 gives 0x0000000000000001 with underflow and inexact, 8E-324 gives 0x0000000000000002, 2.2250738585072011E-308 gives 0x000FFFFFFFFFFFFF with underflow and inexact, 2.2250738585072014E-308 gives 0x0010000000000000 with inexact and no underflow because it is not tiny, and 1E+309 gives 0x7FF0000000000000 with overflow and inexact.
 
 Packed decimal
 ~~~~~~~~~~~~~~
@@ -565,6 +637,14 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - vdf_cvt 3
      - 9
      - 10
+   * - binary64 to decimal64
+     - vdf_bin 15
+     - 21
+     - illegal
+   * - decimal64 to binary64
+     - vdf_bin 15
+     - 23
+     - illegal
    * - load
      - none
      - 1 after its data
@@ -586,6 +666,8 @@ An elementary operation books the multiplier cycles of its borrowed passes when 
    * - ln, log10
      - 43
      - 61
+
+A binary64 conversion books the multiplier array in the fifth, sixth and seventh cycle after its issue and its round slot when it issues, so it never waits once issued. A stream of independent conversions issues one every three cycles, and a multiply, elementary operation or conversion at the head of the issue queue waits while one of the array cycles that it needs is booked.
 
 A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles (a decimal64 multiply up to three) for the multiplier cycles booked for the passes, and a multiply or add can find the announced round slot taken and wait for another, as behind any other booking.
 
@@ -612,5 +694,7 @@ The testbench may observe these internal signals, whose names are kept stable.
      - entry to and exit from vdf_add
    * - ``u_mul``, ``u_div``, ``u_elem``, ``u_cvt``: ``i_valid``, ``i_upk.ctl.tag``, ``o_valid``, ``o_rnd.tag``
      - entry to and exit from the other pipes, the exit being the cycle the record enters vdf_round
+   * - ``u_bin``: ``i_valid``, ``i_upk.ctl.tag``, ``o_valid``, ``o_rnd.tag``
+     - entry to and exit from vdf_bin, the exit being the cycle the record enters vdf_round
    * - ``u_div.o_req``, ``u_elem.o_req``
      - a divide or elementary result is ready and waits for a round slot
