@@ -27,14 +27,21 @@ expected value is built here instead.
   maximum and the sign operations never count as tiny.
 * Infinite operands of rescale raise invalid, and x / inf gives a zero with
   the smallest exponent, as the module does.
+* Binary64 to decimal64. The module drops NaN payloads and raises no invalid
+  for a signaling NaN, so NaN results follow the manual's rule instead.
+* Decimal64 to binary64. The exact value is taken as a fraction and rounded
+  here in each direction, and float() checks that rounding under
+  roundTiesToEven.
 """
 
 import argparse
 import ctypes
 import os
 import random
+import struct
 import subprocess
 import sys
+import time
 from decimal import (
     ROUND_CEILING,
     ROUND_DOWN,
@@ -50,6 +57,7 @@ from decimal import (
     Subnormal,
     Underflow,
 )
+from fractions import Fraction
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 MODEL_SOURCES = ["vdf_num.c", "vdf_codec.c", "vdf_ops.c", "vdf_elem.c"]
@@ -59,6 +67,12 @@ SR_MASK = 0x0000_007F_0F07_1F1F
 QNAN_DEFAULT = ("N", 0, 0, False)
 
 F_INVALID, F_DIVZERO, F_OVERFLOW, F_UNDERFLOW, F_INEXACT = 1, 2, 4, 8, 16
+
+B64_FRAC = (1 << 52) - 1
+B64_QUIET = 1 << 51
+B64_INF = 0x7FF << 52
+B64_MAX = B64_INF - 1
+B64_ALL = (1 << 64) - 1
 
 
 class Fmt:
@@ -335,6 +349,85 @@ def packed_to(value, high_part):
     return image, 0
 
 
+def binary64_float(image):
+    return struct.unpack("<d", struct.pack("<Q", image))[0]
+
+
+def float_image(number):
+    return struct.unpack("<Q", struct.pack("<d", number))[0]
+
+
+def from_binary64(fmt, rmode, image):
+    """Expected decimal64 (value, flags, tiny) for a binary64 image."""
+    sign = image >> 63
+    biased = (image >> 52) & 0x7FF
+    fraction = image & B64_FRAC
+    if biased == 0x7FF and fraction:
+        payload = fraction & (B64_QUIET - 1)
+        if payload >= 10 ** (fmt.p - 1):
+            payload = 0
+        return ("N", sign, payload, False), 0 if fraction & B64_QUIET else F_INVALID, False
+    ctx = fmt.context(ROUNDINGS[rmode])
+    result = ctx.create_decimal_from_float(binary64_float(image))
+    flags, tiny = flags_of(ctx)
+    return from_decimal(result), flags, tiny
+
+
+def decimal_ratio(coef, exp):
+    """coef * 10^exp as a numerator and denominator."""
+    return (coef * 10**exp, 1) if exp >= 0 else (coef, 10**-exp)
+
+
+def binary_split(num, den):
+    """Significand at the binary64 quantum of num / den, the quantum exponent,
+    the comparison of the remainder with half a quantum (or None when exact),
+    and the tininess."""
+    tiny = num << 1022 < den
+    top = num.bit_length() - den.bit_length()
+    if num << max(-top, 0) < den << max(top, 0):
+        top -= 1
+    quantum = max(top - 52, -1074)
+    num <<= max(-quantum, 0)
+    den <<= max(quantum, 0)
+    significand, rest = divmod(num, den)
+    half = (2 * rest > den) - (2 * rest < den) if rest else None
+    return significand, quantum, half, tiny
+
+
+def round_binary64(sign, num, den, rmode):
+    """A positive num / den to a binary64 image, with flags and tininess."""
+    significand, quantum, half, tiny = binary_split(num, den)
+    if half is not None:
+        up = [half > 0 or (half == 0 and significand & 1), half >= 0, not sign, sign, False][rmode]
+        significand += int(bool(up))
+    if significand == 1 << 53:
+        significand >>= 1
+        quantum += 1
+    if significand >> 52 and quantum + 52 >= 1024:
+        to_inf = rmode in (0, 1) or (rmode == 2 and not sign) or (rmode == 3 and sign)
+        return sign << 63 | (B64_INF if to_inf else B64_MAX), F_OVERFLOW | F_INEXACT, tiny
+    if significand >> 52:
+        image = (quantum + 1075) << 52 | (significand & B64_FRAC)
+    else:
+        image = significand
+    flags = 0
+    if half is not None:
+        flags = F_INEXACT | (F_UNDERFLOW if tiny else 0)
+    return sign << 63 | image, flags, tiny
+
+
+def to_binary64(a, rmode):
+    """Expected binary64 (image, flags, tiny) for a decoded decimal64 source."""
+    sign = a[1] << 63
+    if a[0] == "I":
+        return sign | B64_INF, 0, False
+    if a[0] == "N":
+        return sign | B64_INF | B64_QUIET | a[2], F_INVALID if a[3] else 0, False
+    if a[2] == 0:
+        return sign, 0, False
+    return round_binary64(a[1], *decimal_ratio(a[2], a[3]), rmode)
+
+
 def elementary(fmt, rounding, op, a):
     """Expected (value, flags, tiny) of exp, ln, log10 or 10^x, or None to skip."""
     nan, nan_flags = nan_rule([a])
@@ -429,8 +522,8 @@ def expect(op, fmt_index, rounding, img_a, img_b, img_c, int_operand, status):
     out = Outcome()
     rmode = (status >> 16) & 7 if rounding == 7 else rounding
     defined = set(range(0x00, 0x07)) | set(range(0x08, 0x13)) | set(range(0x18, 0x1C)) | \
-        set(range(0x20, 0x2B)) | {0x30, 0x31}
-    if op not in defined or fmt_index > 3 or rmode > 4:
+        set(range(0x20, 0x2B)) | {0x2C, 0x2D, 0x30, 0x31}
+    if op not in defined or fmt_index > 3 or rmode > 4 or (op in (0x2C, 0x2D) and fmt_index > 1):
         out.trap, out.cause = 1, 7
         return out
     if op == 0x30:
@@ -557,6 +650,11 @@ def expect(op, fmt_index, rounding, img_a, img_b, img_c, int_operand, status):
             value, flags, tiny = got
         elif op in (0x29, 0x2A):
             raw, flags = packed_to(a, op == 0x2A)
+        elif op == 0x2C:
+            value, flags, tiny = from_binary64(fmt, rmode, int_operand)
+        elif op == 0x2D:
+            writes = False
+            out.int_result, flags, tiny = to_binary64(a, rmode)
 
     if writes:
         out.result = raw if raw is not None else encode(result_fmt, value)
@@ -1102,6 +1200,381 @@ def elem_coverage_check(model, cases):
     print(f"elementary classes: {passed} passed, {failed} failed, {skipped} skipped")
     return passed, failed
 
+B64_DIRECTIONS = [0, 1, 2, 3, 4, 7]
+B64_SPECIAL_PAYLOADS = [0, 1, 10**15 - 1, 10**15, (1 << 51) - 1]
+
+
+def binary_case(rng, op, fmt_index, rounding, operand):
+    """A conversion of the binary64 image operand (2C) or of the decimal64 source operand (2D)."""
+    if op == 0x2C:
+        return (op, fmt_index, rounding, rng.getrandbits(128), 0, 0, operand, random_status(rng))
+    return (op, fmt_index, rounding, operand, 0, 0, rng.getrandbits(64), random_status(rng))
+
+
+def next_image(image, step):
+    """The binary64 image step places away from a finite image, in magnitude."""
+    return max(0, min(image + step, B64_MAX))
+
+
+def from_binary_cases(rng):
+    """Binary64 images over every exponent, subnormals, exact values and decimal midpoints."""
+    images = []
+    every_direction = []
+
+    # every biased exponent, with extreme and random fractions
+    for biased in range(2048):
+        for fraction in (0, 1, B64_FRAC, rng.getrandbits(52), rng.getrandbits(52)):
+            images.append(rng.randrange(2) << 63 | biased << 52 | fraction)
+
+    # subnormals of every length
+    for bits in range(1, 53):
+        for _ in range(6):
+            images.append(rng.randrange(2) << 63 | 1 << (bits - 1) | rng.getrandbits(bits - 1))
+
+    # exact results
+    for _ in range(1500):
+        sign = rng.randrange(2) << 63
+        images.append(sign | float_image(float(rng.randrange(1, 1 << rng.randint(1, 53)))))
+        dyadic = Fraction(rng.randrange(1, 10 ** rng.randint(1, 8)), 2 ** rng.randint(1, 30))
+        images.append(sign | float_image(float(dyadic)))
+        images.append(sign | float_image(float(rng.randrange(1, 10**5) * 10 ** rng.randint(0, 30))))
+    for n in range(40):
+        every_direction.append(float_image(float(10**n)))
+
+    # m / 2^j whose 17 exact digits end in 5 are midpoints at 16 digits
+    for j in range(1, 24):
+        low = -(-(10**16) // 5**j)
+        high = min(10**17 // 5**j, 1 << 53)
+        for _ in range(30):
+            if low >= high:
+                break
+            image = float_image(float(Fraction(rng.randrange(low, high) | 1, 2**j)))
+            every_direction += [image, next_image(image, 1), next_image(image, -1)]
+
+    # binary64 values next to powers of ten, where rounding carries into a new digit
+    for n in range(-323, 309):
+        image = float_image(float(Fraction(10) ** n))
+        for step in (-2, -1, 0, 1, 2):
+            images.append(next_image(image, step))
+
+    # binary64 values next to decimal midpoints over the whole range
+    for _ in range(1500):
+        coef = rng.randrange(10**15, 10**16) * 10 + 5
+        image = float_image(float(Fraction(coef) * Fraction(10) ** rng.randint(-340, 291)))
+        every_direction += [image, next_image(image, 1), next_image(image, -1)]
+
+    # infinities and NaNs
+    specials = [0, B64_INF]
+    for payload in B64_SPECIAL_PAYLOADS + [rng.randrange(10**15), rng.randrange(10**15, 1 << 51)]:
+        specials.append(B64_INF | B64_QUIET | payload)
+        if payload:
+            specials.append(B64_INF | payload)
+
+    cases = []
+    for image in images:
+        cases.append(binary_case(rng, 0x2C, rng.randrange(2), rng.choice(B64_DIRECTIONS), image))
+    for image in every_direction:
+        sign = rng.randrange(2) << 63
+        for rounding in range(5):
+            cases.append(binary_case(rng, 0x2C, rng.randrange(2), rounding, sign | image))
+    for image in specials:
+        for sign in (0, 1 << 63):
+            for fmt_index in (0, 1):
+                for enables in (0, F_INVALID << 8, F_INEXACT << 8):
+                    cases.append((0x2C, fmt_index, rng.randrange(5), 0, 0, 0, sign | image, enables))
+    return cases
+
+
+def decimal_brackets(value):
+    """Decimal64 (coef, exp) next to a positive fraction: both 16-digit roundings and their neighbours."""
+    found = []
+    for rounding in (ROUND_FLOOR, ROUND_CEILING):
+        ctx = Context(prec=16, rounding=rounding, Emax=10**6, Emin=-(10**6))
+        number = from_decimal(ctx.divide(Decimal(value.numerator), Decimal(value.denominator)))
+        coef, exp = number[2], number[3]
+        while coef < 10**15:
+            coef, exp = coef * 10, exp - 1
+        for step in (-1, 0, 1):
+            if 0 < coef + step < 10**16 and FORMATS[0].qmin <= exp <= FORMATS[0].qmax:
+                found.append((coef + step, exp))
+    return found
+
+
+def to_binary_cases(rng, operands):
+    """Decimal64 sources over every exponent, both subnormal ranges, exact values, midpoints,
+    overflow, non-canonical encodings and every special class."""
+    d64 = FORMATS[0]
+    values = []
+    every_direction = []
+
+    # every exponent, with full and short coefficients
+    for exp in range(d64.qmin, d64.qmax + 1):
+        short = rng.randrange(1, 10 ** rng.randint(1, 16))
+        for coef in (rng.randrange(10**15, 10**16), short, 1, 10**16 - 1):
+            values.append(("F", rng.randrange(2), coef, exp))
+
+    # binary64 subnormals, the smallest subnormal, the normal threshold and overflow
+    for _ in range(3000):
+        values.append(("F", rng.randrange(2), rng.randrange(10**15, 10**16), rng.randint(-340, -323)))
+    edges = [Fraction(1, 2**1075), Fraction(1, 2**1074), Fraction(3, 2**1075), Fraction(1, 2**1022),
+             Fraction(2**53 - 1, 2**1075), Fraction(2**54 - 1, 2**1075),
+             Fraction(2**53 - 1) * 2**971, Fraction(2**54 - 1) * 2**970, Fraction(2**1024)]
+    for edge in edges:
+        for coef, exp in decimal_brackets(edge):
+            every_direction.append(("F", 0, coef, exp))
+
+    # next to every power of two, where rounding carries into a new binary exponent
+    for k in range(-1074, 1025):
+        for coef, exp in decimal_brackets(Fraction(2) ** k):
+            values.append(("F", rng.randrange(2), coef, exp))
+
+    # exact values
+    for _ in range(1000):
+        whole = rng.randrange(1, 1 << rng.randint(1, 53))
+        zeros = rng.randint(0, 16 - len(str(whole)))
+        values.append(("F", rng.randrange(2), whole * 10**zeros, -zeros))
+        n = rng.randint(1, 22)
+        values.append(("F", rng.randrange(2), rng.randrange(1, 10**16 // 5**n) * 5**n, -n))
+    for n in range(54):
+        every_direction.append(("F", 0, 2**n, 0))
+
+    # exact binary64 midpoints, whose odd part has 54 bits
+    for _ in range(600):
+        q = rng.randint(0, 22)
+        odd = rng.randrange(-(-(2**53) // 5**q), 2**54 // 5**q) | 1
+        if (odd * 5**q).bit_length() != 54:
+            continue
+        shift = rng.randint(0, max(0, len(str(10**16 // odd)) * 3))
+        coef = odd << shift
+        if coef < 10**16:
+            every_direction.append(("F", 0, coef, q))
+
+    # decimal64 values next to midpoints between binary64 values
+    for _ in range(1200):
+        image = rng.choice([rng.randrange(1, 1 << 52), rng.randrange(1 << 52, B64_MAX)])
+        low = Fraction(binary64_float(image))
+        high = Fraction(binary64_float(image + 1)) if image + 1 < B64_INF else Fraction(2**1024)
+        for coef, exp in decimal_brackets((low + high) / 2):
+            every_direction.append(("F", 0, coef, exp))
+
+    cases = []
+    for value in values:
+        fmt_index = rng.randrange(2)
+        image = encode(FORMATS[fmt_index], value)
+        cases.append(binary_case(rng, 0x2D, fmt_index, rng.choice(B64_DIRECTIONS), image))
+    for value in every_direction:
+        value = ("F", rng.randrange(2)) + value[2:]
+        for rounding in range(5):
+            fmt_index = rng.randrange(2)
+            cases.append(binary_case(rng, 0x2D, fmt_index, rounding, encode(FORMATS[fmt_index], value)))
+
+    # zeros, infinities, NaNs and non-canonical encodings, with random upper bits
+    for index in range(3000):
+        fmt_index = index & 1
+        fmt = FORMATS[fmt_index]
+        image = operands.special(fmt) if index % 3 else operands.noncanonical(fmt)
+        if index % 5 == 0:
+            image |= rng.getrandbits(64) << 64
+        cases.append(binary_case(rng, 0x2D, fmt_index, rng.choice(B64_DIRECTIONS), image))
+    for fmt_index in (0, 1):
+        fmt = FORMATS[fmt_index]
+        for payload in (0, 1, 10**15 - 1):
+            for signaling in (False, True):
+                image = encode(fmt, ("N", rng.randrange(2), payload, signaling))
+                for enables in (0, F_INVALID << 8):
+                    cases.append((0x2D, fmt_index, 0, image, 0, 0, 0, enables))
+        for enables in (F_OVERFLOW << 8, F_UNDERFLOW << 8, F_INEXACT << 8, 0x1F << 8):
+            for value in (("F", 0, 1, 309), ("F", 1, 3, -324), ("F", 0, 1, -1), ("F", 0, 5, -1)):
+                cases.append((0x2D, fmt_index, 0, encode(fmt, value), 0, 0, 0, enables))
+    return cases
+
+
+def binary_illegal_cases(rng):
+    cases = []
+    for op in (0x2C, 0x2D):
+        for fmt_index in range(2, 8):
+            cases.append((op, fmt_index, rng.randrange(5), 0, 0, 0, rng.getrandbits(64), 0))
+        for rounding in (5, 6):
+            cases.append((op, 0, rounding, 0, 0, 0, rng.getrandbits(64), 0))
+        for mode in (5, 6, 7):
+            cases.append((op, 1, 7, 0, 0, 0, rng.getrandbits(64), mode << 16))
+    return cases
+
+
+def binary_random_cases(rng, operands, count):
+    cases = []
+    for index in range(count):
+        fmt_index = rng.randrange(2)
+        rounding = rng.choice(B64_DIRECTIONS)
+        if index & 1:
+            cases.append(binary_case(rng, 0x2C, fmt_index, rounding, rng.getrandbits(64)))
+            continue
+        fmt = FORMATS[fmt_index]
+        if rng.random() < 0.5:
+            coef = rng.randrange(1, 10 ** rng.randint(1, fmt.p))
+            image = encode(fmt, ("F", rng.randrange(2), coef, rng.randint(-345, 309) - len(str(coef)) + 1))
+        else:
+            image = operands.any(fmt)
+        cases.append(binary_case(rng, 0x2D, fmt_index, rounding, image))
+    return cases
+
+
+def binary_class(case, want):
+    """Coverage class of a binary64 conversion, from its source and expected result."""
+    op, fmt_index, rounding, a, _, _, int_operand, status = case
+    if want.trap and want.cause == 7:
+        return "illegal"
+    if op == 0x2C:
+        biased = (int_operand >> 52) & 0x7FF
+        fraction = int_operand & B64_FRAC
+        if biased == 0x7FF:
+            if not fraction:
+                return "infinity"
+            return "quiet NaN" if fraction & B64_QUIET else "signaling NaN"
+        if biased == 0 and fraction == 0:
+            return "zero"
+        digits = Decimal(binary64_float(int_operand)).as_tuple().digits
+        if len(digits) == 17 and digits[-1] == 5:
+            return "tie"
+        if biased == 0:
+            return "subnormal"
+        return "exact" if len(digits) <= 16 else "inexact"
+    fmt = FORMATS[fmt_index]
+    value = decode(fmt, a)
+    if value[0] == "I":
+        return "infinity"
+    if value[0] == "N":
+        return "signaling NaN" if value[3] else "quiet NaN"
+    if value[2] == 0:
+        return "zero"
+    direction = (status >> 16) & 7 if rounding == 7 else rounding
+    num, den = decimal_ratio(value[2], value[3])
+    image, flags, tiny = round_binary64(0, num, den, direction)
+    if flags & F_OVERFLOW:
+        return "overflow"
+    if binary_split(num, den)[2] == 0:
+        return "tie"
+    if tiny:
+        return "subnormal" if image else "underflow to zero"
+    return "inexact" if flags else "exact"
+
+
+BINARY_CLASSES = {
+    0x2C: ["zero", "subnormal", "exact", "inexact", "tie", "infinity", "quiet NaN", "signaling NaN",
+           "illegal"],
+    0x2D: ["zero", "underflow to zero", "subnormal", "exact", "inexact", "tie", "overflow", "infinity",
+           "quiet NaN", "signaling NaN", "illegal"],
+}
+BINARY_CAUSES = {0x2C: [1, 5, 7], 0x2D: [1, 3, 4, 5, 7]}
+
+
+def binary_check(model, cases, label, every_class):
+    """Every case against the expected value, then the classes, directions, encodings and trap causes
+    that were checked, and float() against the own rounding under roundTiesToEven. With every_class,
+    a class, direction, encoding or cause left unchecked is a failure."""
+    passed = failed = cross = cross_failed = 0
+    seen = {}
+    for case in cases:
+        want = expect(*case)
+        got = model.exec(*case)
+        if got != want.fields():
+            failed += 1
+            if failed <= 20:
+                names = ("result", "int", "flags", "trap", "cause", "writes", "sr_valid", "sr")
+                diffs = ", ".join(f"{n} model {g:x} expected {w:x}"
+                                  for n, g, w in zip(names, got, want.fields()) if g != w)
+                print(f"{label} mismatch: {describe(case)}: {diffs}")
+            continue
+        passed += 1
+        op, fmt_index, rounding, a = case[:4]
+        value = decode(FORMATS[fmt_index], a) if op == 0x2D and fmt_index < 2 else ("I", 0)
+        if value[0] == "F" and value[2]:
+            num, den = decimal_ratio(value[2], value[3])
+            try:
+                image = float_image(num / den)
+            except OverflowError:
+                image = B64_INF
+            cross += 1
+            own = round_binary64(0, num, den, 0)[0]
+            if own != image:
+                cross_failed += 1
+                if cross_failed <= 10:
+                    print(f"{label} float() disagrees for {describe(case)}: {image:016x}, own {own:016x}")
+        direction = (case[7] >> 16) & 7 if rounding == 7 else rounding
+        noncanonical = op == 0x2D and fmt_index < 2 and encode(FORMATS[fmt_index], value) != a & B64_ALL
+        for key in (("class", binary_class(case, want)), ("direction", direction), ("dynamic", rounding == 7),
+                    ("encoding", fmt_index), ("cause", want.cause), ("non-canonical", noncanonical)):
+            seen[(op,) + key] = seen.get((op,) + key, 0) + 1
+
+    failed += cross_failed
+    passed += cross - cross_failed
+
+    for op in (0x2C, 0x2D):
+        name = "binary64 to decimal64" if op == 0x2C else "decimal64 to binary64"
+        classes = [f"{c} {seen.get((op, 'class', c), 0)}" for c in BINARY_CLASSES[op]]
+        directions = [seen.get((op, "direction", r), 0) for r in range(5)]
+        encodings = [seen.get((op, "encoding", e), 0) for e in (0, 1)]
+        causes = [seen.get((op, "cause", c), 0) for c in BINARY_CAUSES[op]]
+        print(f"{label} {name}: directions {directions} (dynamic {seen.get((op, 'dynamic', True), 0)}), "
+              f"DPD and BID {encodings}, trap causes {dict(zip(BINARY_CAUSES[op], causes))}, "
+              + (f"non-canonical {seen.get((op, 'non-canonical', True), 0)}, " if op == 0x2D else "")
+              + ", ".join(classes))
+        empty = [c for c in BINARY_CLASSES[op] if not seen.get((op, "class", c))]
+        empty += [f"direction {r}" for r in range(5) if not directions[r]]
+        empty += [f"encoding {e}" for e in (0, 1) if not encodings[e]]
+        empty += [f"cause {c}" for c in BINARY_CAUSES[op] if not seen.get((op, "cause", c))]
+        if not seen.get((op, "dynamic", True)):
+            empty.append("dynamic rounding")
+        if op == 0x2D and not seen.get((op, "non-canonical", True)):
+            empty.append("non-canonical sources")
+        if empty and every_class:
+            failed += 1
+            print(f"{label} {name}: nothing checked for {', '.join(empty)}")
+    print(f"{label}: {passed} passed, {failed} failed, float() agreed on {cross - cross_failed} of {cross}")
+    return passed, failed
+
+
+def binary_examples(model):
+    """The examples of the interface manual, in their directions and with their flags."""
+    d64 = FORMATS[0]
+    checks = [
+        (0x2C, 0x3FE0000000000000, ("F", 0, 5, -1), 0),
+        (0x2C, 0x4450000000000000, ("F", 0, 1180591620717411, 6), F_INEXACT),
+        (0x2C, 0x4415AF1D78B58C40, ("F", 0, 1000000000000000, 5), 0),
+        (0x2C, 0x0000000000000000, ("F", 0, 0, 0), 0),
+        (0x2C, 0x8000000000000000, ("F", 1, 0, 0), 0),
+        (0x2C, B64_INF, ("I", 0), 0),
+        (0x2C, 1 << 63 | B64_INF, ("I", 1), 0),
+        (0x2C, B64_INF | B64_QUIET | 123, ("N", 0, 123, False), 0),
+        (0x2C, 1 << 63 | B64_INF | B64_QUIET | 10**15, ("N", 1, 0, False), 0),
+        (0x2C, B64_INF | 77, ("N", 0, 77, False), F_INVALID),
+        (0x2D, ("F", 0, 3, -324), 0x0000000000000001, F_UNDERFLOW | F_INEXACT),
+        (0x2D, ("F", 0, 8, -324), 0x0000000000000002, F_UNDERFLOW | F_INEXACT),
+        (0x2D, ("F", 0, 1, 309), 0x7FF0000000000000, F_OVERFLOW | F_INEXACT),
+        (0x2D, ("F", 1, 0, 200), 0x8000000000000000, 0),
+        (0x2D, ("N", 1, 10**15 - 1, True), 0xFFF8000000000000 | (10**15 - 1), F_INVALID),
+    ]
+    passed = failed = 0
+    for op, source, result, flags in checks:
+        for fmt_index in (0, 1):
+            fmt = FORMATS[fmt_index]
+            if op == 0x2C:
+                case = (op, fmt_index, 0, 0, 0, 0, source, 0)
+                want = (encode(fmt, result), 0, flags, 0, 0, 1, 0, 0)
+            else:
+                case = (op, fmt_index, 0, encode(fmt, source), 0, 0, 0, 0)
+                want = (0, result, flags, 0, 0, 0, 0, 0)
+            got = model.exec(*case)
+            if got == want and expect(*case).fields() == want:
+                passed += 1
+            else:
+                failed += 1
+                print(f"binary64 example {describe(case)}: model {got}, checker {expect(*case).fields()}, "
+                      f"manual {want}")
+    assert d64.p == 16
+    print(f"binary64 examples: {passed} passed, {failed} failed")
+    return passed, failed
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -1109,6 +1582,7 @@ def main():
     parser.add_argument("--seed", type=int, default=20240611)
     parser.add_argument("--cases", type=int, default=48000, help="random add-pipe and later-pipe cases")
     parser.add_argument("--elem", type=int, default=6000, help="random elementary-function cases")
+    parser.add_argument("--binary", type=int, default=200000, help="random binary64 conversion cases")
     args = parser.parse_args()
 
     model = Model(args.build)
@@ -1168,6 +1642,14 @@ def main():
     tally(run_cases(model, elem_cases, "elementary"))
     tally(elem_coverage_check(model, elem_cases + elem_class_cases(rng)))
     tally(elem_string_check(model, rng))
+
+    started = time.monotonic()
+    tally(binary_examples(model))
+    binary_cases = from_binary_cases(rng) + to_binary_cases(rng, operands) + binary_illegal_cases(rng)
+    tally(binary_check(model, binary_cases, "binary64 classes", True))
+    tally(binary_check(model, binary_random_cases(rng, operands, args.binary), "binary64 random", False))
+    print(f"binary64 conversions: {len(binary_cases)} class cases and {args.binary} random cases "
+          f"in {time.monotonic() - started:.1f} s")
 
     print(f"model-check: {total_pass} passed, {total_fail} failed")
     return 1 if total_fail or not total_pass else 0

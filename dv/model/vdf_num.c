@@ -205,6 +205,20 @@ void big_pow10(big_t *r, int n) {
   big_shift_up(r, &one, n);
 }
 
+void big_mul_pow(big_t *r, const big_t *a, uint32_t base, int n) {
+  uint32_t step = 1;
+  int per_step = 0;
+  while (step <= UINT32_MAX / base) {
+    step *= base;
+    per_step++;
+  }
+  *r = *a;
+  for (; n >= per_step; n -= per_step) big_mul_small(r, r, step);
+  uint32_t last = 1;
+  for (; n > 0; n--) last *= base;
+  if (last != 1) big_mul_small(r, r, last);
+}
+
 int big_shift_down(big_t *q, const big_t *a, int n, int sticky) {
   if (n <= 0) {
     big_shift_up(q, a, -n);
@@ -444,4 +458,187 @@ int round_to_exp(const fmt_t *f, int rmode, int sign, const big_t *coef, int64_t
   if (round_up_needed(rmode, sign, big_digit(out, 0) & 1, rem)) big_add_small(out, out, 1);
   *inexact = rem != REM_ZERO;
   return big_digits(out) <= f->p;
+}
+
+static void bin_trim(bin_t *r) {
+  while (r->len > 0 && r->limb[r->len - 1] == 0) r->len--;
+}
+
+static void bin_mul_add_small(bin_t *r, const bin_t *a, uint32_t m, uint32_t add) {
+  uint64_t carry = add;
+  int n = a->len;
+  for (int i = 0; i < n; i++) {
+    uint64_t cur = (uint64_t)a->limb[i] * m + carry;
+    r->limb[i] = (uint32_t)cur;
+    carry = cur >> 32;
+  }
+  r->len = n;
+  if (carry != 0) {
+    if (r->len >= BIN_LIMBS) big_fail("bin_mul");
+    r->limb[r->len++] = (uint32_t)carry;
+  }
+  bin_trim(r);
+}
+
+void bin_from_big(bin_t *r, const big_t *a) {
+  r->len = 0;
+  for (int i = a->len - 1; i >= 0; i--) bin_mul_add_small(r, r, BIG_BASE, a->limb[i]);
+}
+
+void bin_mul_pow10(bin_t *r, const bin_t *a, int n) {
+  *r = *a;
+  for (; n >= BIG_LIMB_DIGITS; n -= BIG_LIMB_DIGITS) bin_mul_add_small(r, r, BIG_BASE, 0);
+  if (n > 0) bin_mul_add_small(r, r, pow10_small[n], 0);
+}
+
+void bin_shift_up(bin_t *r, const bin_t *a, int n) {
+  if (a->len == 0) {
+    r->len = 0;
+    return;
+  }
+  int whole = n / 32, part = n % 32;
+  bin_t t;
+  if (a->len + whole + 1 > BIN_LIMBS) big_fail("bin_shift_up");
+  memset(t.limb, 0, sizeof(uint32_t) * (size_t)whole);
+  t.len = a->len + whole + 1;
+  t.limb[t.len - 1] = 0;
+  for (int i = 0; i < a->len; i++) {
+    uint32_t carry_in = i > 0 && part ? a->limb[i - 1] >> (32 - part) : 0;
+    t.limb[i + whole] = a->limb[i] << part | carry_in;
+  }
+  if (part) t.limb[a->len + whole] = a->limb[a->len - 1] >> (32 - part);
+  bin_trim(&t);
+  *r = t;
+}
+
+int bin_cmp(const bin_t *a, const bin_t *b) {
+  if (a->len != b->len) return a->len < b->len ? -1 : 1;
+  for (int i = a->len - 1; i >= 0; i--) {
+    if (a->limb[i] != b->limb[i]) return a->limb[i] < b->limb[i] ? -1 : 1;
+  }
+  return 0;
+}
+
+// a must not be below b
+void bin_sub(bin_t *r, const bin_t *a, const bin_t *b) {
+  uint64_t borrow = 0;
+  for (int i = 0; i < a->len; i++) {
+    uint64_t d = (uint64_t)a->limb[i] - (i < b->len ? b->limb[i] : 0) - borrow;
+    r->limb[i] = (uint32_t)d;
+    borrow = (d >> 32) & 1;
+  }
+  if (borrow) {
+    fprintf(stderr, "vdf_model: negative binary difference\n");
+    abort();
+  }
+  r->len = a->len;
+  bin_trim(r);
+}
+
+int bin_bits(const bin_t *a) {
+  if (a->len == 0) return 0;
+  int n = (a->len - 1) * 32;
+  for (uint32_t top = a->limb[a->len - 1]; top != 0; top >>= 1) n++;
+  return n;
+}
+
+uint64_t bin_div_short(bin_t *rem, const bin_t *a, const bin_t *b, int bits) {
+  bin_t r = *a, step;
+  uint64_t q = 0;
+  for (int i = bits - 1; i >= 0; i--) {
+    bin_shift_up(&step, b, i);
+    if (bin_cmp(&r, &step) >= 0) {
+      bin_sub(&r, &r, &step);
+      q |= UINT64_C(1) << i;
+    }
+  }
+  if (bin_cmp(&r, b) >= 0) big_fail("bin_div_short");
+  *rem = r;
+  return q;
+}
+
+#define B64_FRAC_BITS 52
+#define B64_HIDDEN (UINT64_C(1) << B64_FRAC_BITS)
+#define B64_EXP_ALL_ONES 0x7ff
+#define B64_BIAS_LOW 1075
+#define B64_QUANTUM_MIN (-1074)
+#define B64_EMIN (-1022)
+
+int round_binary64(int rmode, int sign, const big_t *coef, int64_t exp, uint64_t *image,
+                   uint32_t *flags) {
+  uint64_t sign_bit = (uint64_t)(sign & 1) << 63;
+  if (coef->len == 0) {
+    *image = sign_bit;
+    return 0;
+  }
+
+  // value as num / den
+  bin_t num, den;
+  bin_from_big(&num, coef);
+  den.len = 1;
+  den.limb[0] = 1;
+  if (exp >= 0) {
+    bin_mul_pow10(&num, &num, (int)exp);
+  } else {
+    bin_mul_pow10(&den, &den, (int)-exp);
+  }
+
+  int tiny = 0;
+  if (exp < 0) {
+    bin_t scaled;
+    bin_shift_up(&scaled, &num, -B64_EMIN);
+    tiny = bin_cmp(&scaled, &den) < 0;
+  }
+
+  // quotient of 53 or 54 bits, or fewer at the subnormal quantum
+  int64_t e = (int64_t)bin_bits(&num) - bin_bits(&den) - B64_FRAC_BITS - 1;
+  if (e < B64_QUANTUM_MIN) e = B64_QUANTUM_MIN;
+  if (e < 0) bin_shift_up(&num, &num, (int)-e);
+  if (e > 0) bin_shift_up(&den, &den, (int)e);
+  bin_t rest;
+  uint64_t n = bin_div_short(&rest, &num, &den, B64_FRAC_BITS + 3);
+
+  int rem;
+  if (n >= 2 * B64_HIDDEN) {
+    int low = (int)(n & 1);
+    int below = rest.len != 0;
+    n >>= 1;
+    e++;
+    rem = low ? (below ? REM_ABOVE : REM_HALF) : (below ? REM_BELOW : REM_ZERO);
+  } else if (rest.len == 0) {
+    rem = REM_ZERO;
+  } else {
+    bin_t twice;
+    bin_shift_up(&twice, &rest, 1);
+    int order = bin_cmp(&twice, &den);
+    rem = order < 0 ? REM_BELOW : (order == 0 ? REM_HALF : REM_ABOVE);
+  }
+
+  if (round_up_needed(rmode, sign, (int)(n & 1), rem)) {
+    n++;
+    if (n == 2 * B64_HIDDEN) {
+      n >>= 1;
+      e++;
+    }
+  }
+
+  if (n >= B64_HIDDEN && e + B64_BIAS_LOW >= B64_EXP_ALL_ONES) {
+    *flags |= FL_OVERFLOW | FL_INEXACT;
+    int to_inf = rmode == RM_TIES_EVEN || rmode == RM_TIES_AWAY || (rmode == RM_UP && !sign) ||
+                 (rmode == RM_DOWN && sign);
+    *image = sign_bit | (to_inf ? (uint64_t)B64_EXP_ALL_ONES << B64_FRAC_BITS
+                                : ((uint64_t)B64_EXP_ALL_ONES << B64_FRAC_BITS) - 1);
+    return tiny;
+  }
+
+  if (n >= B64_HIDDEN) {
+    *image = sign_bit | (uint64_t)(e + B64_BIAS_LOW) << B64_FRAC_BITS | (n - B64_HIDDEN);
+  } else {
+    *image = sign_bit | n;
+  }
+  if (rem != REM_ZERO) {
+    *flags |= FL_INEXACT;
+    if (tiny) *flags |= FL_UNDERFLOW;
+  }
+  return tiny;
 }

@@ -39,6 +39,27 @@ int big_digit(const big_t *a, int i);
 int big_is_pow10(const big_t *a);
 int big_trailing_zeros(const big_t *a);
 
+// multiply by base^n, for a base below 2^16
+void big_mul_pow(big_t *r, const big_t *a, uint32_t base, int n);
+
+// binary integers, 32-bit limbs, least significant first, no leading zero limbs
+#define BIN_LIMBS 80
+
+typedef struct {
+  int len;
+  uint32_t limb[BIN_LIMBS];
+} bin_t;
+
+void bin_from_big(bin_t *r, const big_t *a);
+void bin_mul_pow10(bin_t *r, const bin_t *a, int n);
+void bin_shift_up(bin_t *r, const bin_t *a, int n);
+int bin_cmp(const bin_t *a, const bin_t *b);
+void bin_sub(bin_t *r, const bin_t *a, const bin_t *b);
+int bin_bits(const bin_t *a);
+
+// floor(a / b) for a quotient below 2^bits, at most 63 bits
+uint64_t bin_div_short(bin_t *rem, const bin_t *a, const bin_t *b, int bits);
+
 // remainder class of a division by a power of ten
 enum { REM_ZERO = 0, REM_BELOW = 1, REM_HALF = 2, REM_ABOVE = 3 };
 
@@ -85,6 +106,10 @@ int round_up_needed(int rmode, int sign, int odd, int rem_class);
 // tininess before rounding
 int round_value(const fmt_t *f, int rmode, int sign, const big_t *coef, int64_t exp, int sticky,
                 int64_t pref, dval_t *out, uint32_t *flags);
+
+// coef * 10^exp to a binary64 image, returning the tininess before rounding
+int round_binary64(int rmode, int sign, const big_t *coef, int64_t exp, uint64_t *image,
+                   uint32_t *flags);
 
 // zero when the result needs more than p digits
 int round_to_exp(const fmt_t *f, int rmode, int sign, const big_t *coef, int64_t exp, int64_t q,

@@ -35,6 +35,8 @@ enum {
   OP_CVT_FROM_PACKED = 0x28,
   OP_CVT_TO_PACKED_LO = 0x29,
   OP_CVT_TO_PACKED_HI = 0x2a,
+  OP_CVT_FROM_B64 = 0x2c,
+  OP_CVT_TO_B64 = 0x2d,
   OP_SR_READ = 0x30,
   OP_SR_WRITE = 0x31
 };
@@ -599,6 +601,67 @@ static void op_to_packed(op_t *op, const dval_t *a, int high_part) {
   op->raw[1] = (uint64_t)(image >> 64);
 }
 
+#define B64_QUIET_BIT (UINT64_C(1) << 51)
+#define B64_FRAC_MASK UINT64_C(0x000fffffffffffff)
+#define B64_HIDDEN (B64_FRAC_MASK + 1)
+#define B64_PAYLOAD_MASK (B64_QUIET_BIT - 1)
+#define B64_INF UINT64_C(0x7ff0000000000000)
+#define D64_PAYLOAD_LIMIT UINT64_C(1000000000000000)
+
+static void op_from_b64(op_t *op, uint64_t image) {
+  int sign = (int)(image >> 63);
+  int biased = (int)(image >> 52) & 0x7ff;
+  uint64_t fraction = image & B64_FRAC_MASK;
+
+  if (biased == 0x7ff && fraction == 0) {
+    val_set_inf(&op->result, sign);
+    return;
+  }
+  if (biased == 0x7ff) {
+    uint64_t payload = fraction & B64_PAYLOAD_MASK;
+    if (!(fraction & B64_QUIET_BIT)) op->flags |= FL_INVALID;
+    val_set_qnan(&op->result);
+    op->result.sign = sign;
+    big_from_u64(&op->result.coef, payload < D64_PAYLOAD_LIMIT ? payload : 0);
+    return;
+  }
+
+  // exact value m * 2^k as a decimal coefficient and exponent
+  uint64_t m = biased ? fraction | B64_HIDDEN : fraction;
+  int k = biased ? biased - 1075 : -1074;
+  while (m != 0 && !(m & 1) && k < 0) {
+    m >>= 1;
+    k++;
+  }
+  big_t coef;
+  big_from_u64(&coef, m);
+  int64_t exp = 0;
+  if (k >= 0) {
+    big_mul_pow(&coef, &coef, 2, k);
+  } else {
+    big_mul_pow(&coef, &coef, 5, -k);
+    exp = k;
+  }
+  op->tiny = round_value(op->f, op->rmode, sign, &coef, exp, 0, 0, &op->result, &op->flags);
+}
+
+static void op_to_b64(op_t *op, const dval_t *a) {
+  uint64_t sign_bit = (uint64_t)a->sign << 63;
+  op->writes_dec = 0;
+  if (a->kind == VAL_INF) {
+    op->int_result = sign_bit | B64_INF;
+    return;
+  }
+  if (is_nan(a)) {
+    u128_t payload = 0;
+    big_to_u128(&a->coef, &payload);
+    if (a->kind == VAL_SNAN) op->flags |= FL_INVALID;
+    op->int_result = sign_bit | B64_INF | B64_QUIET_BIT | ((uint64_t)payload & B64_PAYLOAD_MASK);
+    return;
+  }
+  op->tiny = round_binary64(op->rmode, a->sign, &a->coef, a->exp, &op->int_result, &op->flags);
+}
+
 static int opcode_known(uint32_t opcode) {
   switch (opcode) {
     case OP_ADD: case OP_SUB: case OP_MUL: case OP_FMA: case OP_DIV: case OP_SQRT: case OP_REM:
@@ -606,7 +669,8 @@ static int opcode_known(uint32_t opcode) {
     case OP_RINT: case OP_RINTX: case OP_COPY: case OP_NEG: case OP_ABS: case OP_EXP: case OP_LN:
     case OP_LOG10: case OP_EXP10: case OP_CVT_FROM_S64: case OP_CVT_FROM_U64:
     case OP_CVT_TO_S64: case OP_CVT_TO_U64: case OP_CVT_FROM_PACKED: case OP_CVT_TO_PACKED_LO:
-    case OP_CVT_TO_PACKED_HI: case OP_SR_READ: case OP_SR_WRITE:
+    case OP_CVT_TO_PACKED_HI: case OP_CVT_FROM_B64: case OP_CVT_TO_B64: case OP_SR_READ:
+    case OP_SR_WRITE:
       return 1;
     default:
       return opcode >= OP_CVT_D64DPD && opcode <= OP_CVT_D128BID;
@@ -626,7 +690,8 @@ void vdf_model_exec_u64(uint32_t opcode, uint32_t format, uint32_t rounding,
 
   // illegal encodings
   uint32_t rmode = rounding == 7 ? (uint32_t)(status >> SR_RMODE_LSB) & 7 : rounding;
-  if (!opcode_known(opcode) || format > 3 || rmode > 4) {
+  int binary = opcode == OP_CVT_FROM_B64 || opcode == OP_CVT_TO_B64;
+  if (!opcode_known(opcode) || format > 3 || rmode > 4 || (binary && format > 1)) {
     trap_out(out, CAUSE_ILLEGAL);
     return;
   }
@@ -687,6 +752,8 @@ void vdf_model_exec_u64(uint32_t opcode, uint32_t format, uint32_t rounding,
     case OP_CVT_FROM_PACKED: op_from_packed(&op, src_a, src_b); break;
     case OP_CVT_TO_PACKED_LO: op_to_packed(&op, &a, 0); break;
     case OP_CVT_TO_PACKED_HI: op_to_packed(&op, &a, 1); break;
+    case OP_CVT_FROM_B64: op_from_b64(&op, int_operand); break;
+    case OP_CVT_TO_B64: op_to_b64(&op, &a); break;
     default: op_convert(&op, &a, fmt_get((int)(opcode - OP_CVT_D64DPD))); break;
   }
 
