@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import ast
+import operator
+import re
 import shutil
 import subprocess
 from decimal import (Context, Decimal, ROUND_CEILING, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP,
@@ -11,33 +14,73 @@ from pathlib import Path
 CTX = Context(prec=160)
 getcontext().prec = 160
 
+RTL = Path(__file__).resolve().parent
+PACKAGES = (RTL / "vdf_elem_pkg.sv", RTL / "vdf_elem_types_pkg.sv")
+
+OPERATORS = {ast.Add: operator.add, ast.Sub: operator.sub, ast.Mult: operator.mul,
+             ast.FloorDiv: operator.floordiv, ast.USub: operator.neg}
+
+
+# integer expression of a localparam, over the parameters read before it
+def evaluate(text, known):
+    def value(node):
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return node.value
+        if isinstance(node, ast.Name) and node.id in known:
+            return known[node.id]
+        if isinstance(node, ast.BinOp) and type(node.op) in OPERATORS:
+            return OPERATORS[type(node.op)](value(node.left), value(node.right))
+        if isinstance(node, ast.UnaryOp) and type(node.op) in OPERATORS:
+            return OPERATORS[type(node.op)](value(node.operand))
+        raise SystemExit(f"gen_vdf_elem_pkg: cannot evaluate {text!r}")
+    return value(ast.parse(text.strip().replace("/", "//"), mode="eval").body)
+
+
+# The integer parameters, the BCD constants as numbers and the integer arrays of the
+# hand-written packages.
+def read_packages(paths):
+    known = {}
+    for path in paths:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        for name, expression in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*([^;']+);", text):
+            known[name] = evaluate(expression, known)
+        for name, digits in re.findall(r"localparam\s+\w+\s+(\w+)\s*=\s*\d+'h([0-9]+);", text):
+            known[name] = int(digits)
+        for name, items in re.findall(r"localparam\s+int\s+(\w+)\s*\[\d+\]\s*=\s*'\{([^}]*)\}",
+                                      text):
+            known[name] = [evaluate(item, known) for item in items.split(",")]
+    return known
+
+
+PACKAGE = read_packages(PACKAGES)
+
 # widths in BCD digits
-W_DIGITS = 46
-E_DIGITS = 45
-FRAC = 44
-T_FRAC = 44
+W_DIGITS = PACKAGE["ELEM_R_W_DIGITS"]
+E_DIGITS = PACKAGE["ELEM_R_E_DIGITS"]
+FRAC = PACKAGE["ELEM_R_FRAC"]
+T_FRAC = PACKAGE["ELEM_R_T_FRAC"]
 T_DIGITS = T_FRAC + 2
-A_FRAC = 47
-B_DIGITS = A_FRAC + 5
-SNAP_DIGITS = 4
+A_FRAC = PACKAGE["ELEM_R_A_FRAC"]
+B_DIGITS = PACKAGE["ELEM_B_DIGITS"]
+SNAP_DIGITS = PACKAGE["ELEM_R_SNAP_DIGITS"]
 
 # iteration counts: last antilog digit index, and log digits after the start index
-ITER_D64 = 21
-ITER_D128 = 39
-DIGIT_MAX = 5
-SERIES_FIRST = 14
-ITER_LOG_D64 = 24
-ITER_LOG_D128 = 42
+ITER_D64 = PACKAGE["ELEM_R_ITER_D64"]
+ITER_D128 = PACKAGE["ELEM_R_ITER_D128"]
+DIGIT_MAX = PACKAGE["ELEM_R_DIGIT_MAX"]
+SERIES_FIRST = PACKAGE["ELEM_R_SERIES_FIRST"]
+ITER_LOG_D64 = PACKAGE["ELEM_R_ITER_LOG_D64"]
+ITER_LOG_D128 = PACKAGE["ELEM_R_ITER_LOG_D128"]
 # last log table row in decimal128 and in decimal64, three series terms beyond
-J_TABLE = 14
-J_TABLE_D64 = 8
-SLOW_LAST = 4
-NEAR_ADJ = -21
+J_TABLE = PACKAGE["ELEM_R_J_TABLE"]
+J_TABLE_D64 = PACKAGE["ELEM_R_J_TABLE_D64"]
+SLOW_LAST = PACKAGE["ELEM_R_SLOW_LAST"]
+NEAR_ADJ = PACKAGE["ELEM_R_NEAR_ADJ"]
 
 FIRST_LOW = -25
 FIRST_HIGH = 9
-FIRST_E_FRAC = 4
-FIRST_E_DIGITS = FIRST_E_FRAC + 1
+FIRST_E_FRAC = PACKAGE["ELEM_R_FIRST_E_FRAC"]
+FIRST_E_DIGITS = PACKAGE["ELEM_R_FIRST_E_DIGITS"]
 # W[1] read from its four leading positions lies at most this far below W[1]
 FIRST_EST_ERROR = Decimal("0.0112")
 LOG_INDEX_LOW = 10
@@ -45,12 +88,13 @@ LOG_INDEX_HIGH = 99
 LOG_ONE_INDEX = (10, 95, 96, 97, 98, 99)
 
 # both first-factor tables are addressed by two leading BCD digits
-LEAD_DIGITS = 2
-# step index of the sequencer, and the shorter index of the antilogarithm rows
-INDEX_W = 7
-ROW_INDEX_W = 6
-# signed digit of either recurrence, -9 to 9
-DIGIT_W = 5
+LEAD_DIGITS = PACKAGE["ELEM_R_LEAD_DIGITS"]
+# step index of the sequencer, the shorter index of the antilogarithm rows, the signed digit of
+# either recurrence (-9 to 9) and the number of a shared log first factor
+INDEX_W = PACKAGE["ELEM_R_INDEX_W"]
+ROW_INDEX_W = PACKAGE["ELEM_R_ROW_INDEX_W"]
+DIGIT_W = PACKAGE["ELEM_R_DIGIT_W"]
+FACTOR_W = PACKAGE["ELEM_R_FACTOR_W"]
 
 LN10 = CTX.ln(Decimal(10))
 
@@ -76,9 +120,9 @@ LN10_LO = floor_digits(LN10, 67) - LN10_HI * 10 ** 34
 # bias of 0.06 for a negative x, so that k is never one too large in magnitude for x > 0 and never
 # one too small for x < 0
 K_RECIPROCAL = floor_digits(CTX.divide(1, LN10), 6)
-K_X_DIGITS = 6
-K_BIAS = 6
-K_MULTIPLE_DIGITS = 7
+K_X_DIGITS = PACKAGE["ELEM_R_K_X_DIGITS"]
+K_BIAS = PACKAGE["ELEM_R_K_BIAS"]
+K_MULTIPLE_DIGITS = PACKAGE["ELEM_R_K_MULTIPLE_DIGITS"]
 assert 9 * K_RECIPROCAL < 10 ** K_MULTIPLE_DIGITS
 
 W_NEG_TEN_LN10 = fixed(-10 * LN10, FRAC, W_DIGITS, ROUND_HALF_EVEN)
@@ -183,7 +227,6 @@ def log_factors():
 LOG_C1 = log_factors()
 LOG_FACTORS = sorted(set(LOG_C1.values()))
 LOG_FACTOR_NUMBER = {index: LOG_FACTORS.index(c1) for index, c1 in LOG_C1.items()}
-FACTOR_W = 5
 assert len(LOG_FACTORS) <= 2 ** FACTOR_W
 LOG_C1_OPERAND = {index: int(c1 * Decimal(10) ** 16) for index, c1 in LOG_C1.items()}
 LOG_FIRST = {(kind, index): fixed(log_of(kind, c1), T_FRAC, T_DIGITS, ROUND_HALF_UP)
@@ -214,85 +257,15 @@ def lead_label(index):
 HEADER = "// Generated by rtl/gen_vdf_elem_pkg.py, do not edit."
 
 
-def render_package():
-    lines = []
-    w = lines.append
-    w(HEADER)
-    w("package vdf_elem_pkg;")
-    w("")
-    w("  import vdf_pkg::*;")
-    w("")
-    w("  // ELEM_R_SERIES_FIRST is unused, because the row table holds the shifted series rows")
-    w("  /* verilator lint_off UNUSEDPARAM */")
-    w("")
-    w("  // widths in BCD digits")
-    w(f"  localparam int ELEM_R_W_DIGITS = {W_DIGITS};")
-    w(f"  localparam int ELEM_R_E_DIGITS = {E_DIGITS};")
-    w(f"  localparam int ELEM_R_FRAC = {FRAC};")
-    w(f"  localparam int ELEM_R_T_FRAC = {T_FRAC};")
-    w(f"  localparam int ELEM_R_A_FRAC = {A_FRAC};")
-    w(f"  localparam int ELEM_R_SNAP_DIGITS = {SNAP_DIGITS};")
-    w(f"  localparam int ELEM_R_FIRST_E_FRAC = {FIRST_E_FRAC};")
-    w(f"  localparam int ELEM_R_FIRST_E_DIGITS = {FIRST_E_DIGITS};")
-    w(f"  localparam int ELEM_R_LEAD_DIGITS = {LEAD_DIGITS};")
-    w(f"  localparam int ELEM_R_K_MULTIPLE_DIGITS = {K_MULTIPLE_DIGITS};")
-    w("")
-    w("  // iteration counts and table extent")
-    w(f"  localparam int ELEM_R_ITER_D64 = {ITER_D64};")
-    w(f"  localparam int ELEM_R_ITER_D128 = {ITER_D128};")
-    w(f"  localparam int ELEM_R_DIGIT_MAX = {DIGIT_MAX};")
-    w(f"  localparam int ELEM_R_SERIES_FIRST = {SERIES_FIRST};")
-    w(f"  localparam int ELEM_R_ITER_LOG_D64 = {ITER_LOG_D64};")
-    w(f"  localparam int ELEM_R_ITER_LOG_D128 = {ITER_LOG_D128};")
-    w(f"  localparam int ELEM_R_J_TABLE = {J_TABLE};")
-    w(f"  localparam int ELEM_R_J_TABLE_D64 = {J_TABLE_D64};")
-    w(f"  localparam int ELEM_R_SLOW_LAST = {SLOW_LAST};")
-    w(f"  localparam int ELEM_R_NEAR_ADJ = {NEAR_ADJ};")
-    w("")
-    w("  // index, digit and factor number widths")
-    w(f"  localparam int ELEM_R_INDEX_W = {INDEX_W};")
-    w(f"  localparam int ELEM_R_ROW_INDEX_W = {ROW_INDEX_W};")
-    w(f"  localparam int ELEM_R_DIGIT_W = {DIGIT_W};")
-    w(f"  localparam int ELEM_R_FACTOR_W = {FACTOR_W};")
-    w("")
-    w("  typedef logic [4*ELEM_R_W_DIGITS-1:0] elem_r_w_t;")
-    w("  typedef logic [4*ELEM_R_E_DIGITS-1:0] elem_r_e_t;")
-    w("  typedef logic [4*ELEM_R_FRAC-1:0] elem_r_row_t;")
-    w("  typedef logic [4*(ELEM_R_T_FRAC+2)-1:0] elem_r_t_t;")
-    w("  typedef elem_r_row_t [2*ELEM_R_DIGIT_MAX-1:0] elem_r_rows_t;")
-    w("  typedef logic [4*ELEM_R_FIRST_E_DIGITS-1:0] elem_r_first_e_t;")
-    w("  typedef logic [4*ELEM_R_LEAD_DIGITS-1:0] elem_r_lead_t;")
-    w("  typedef logic [4*ELEM_R_K_MULTIPLE_DIGITS-1:0] elem_r_k_multiple_t;")
-    w("  typedef logic [ELEM_R_INDEX_W-1:0] elem_r_index_t;")
-    w("  typedef logic [ELEM_R_ROW_INDEX_W-1:0] elem_r_row_index_t;")
-    w("  typedef logic signed [ELEM_R_DIGIT_W-1:0] elem_r_digit_t;")
-    w("  typedef logic [ELEM_R_FACTOR_W-1:0] elem_r_factor_t;")
-    w("")
-    w("  // pass constants")
-    w(f"  localparam coef_t ELEM_LN10_HI = {bcd(LN10_HI, 34)};")
-    w(f"  localparam coef_t ELEM_LN10_LO = {bcd(LN10_LO, 34)};")
-    w(f"  localparam int ELEM_R_K_X_DIGITS = {K_X_DIGITS};")
-    w(f"  localparam int ELEM_R_K_BIAS = {K_BIAS};")
-    w(f"  localparam elem_r_w_t ELEM_R_W_NEG_TEN_LN10 = {bcd(W_NEG_TEN_LN10, W_DIGITS)};")
-    w("")
-    w("  // j = 2 log digit thresholds on 10 West + 5, in units of 10^-4")
-    w("  localparam int ELEM_R_THR_LOG2[18] = '{")
-    w(",\n".join(f"      {t}" for t in THR_LOG2))
-    w("  };")
-    w("")
-    w("  /* verilator lint_on UNUSEDPARAM */")
-    w("")
-    w("  // number of the shared first factor of the logarithm, by the two leading digits of m")
-    w("  function automatic elem_r_factor_t elem_r_factor_number(elem_r_lead_t index);")
-    w("    case (index)")
-    for index, number in sorted(LOG_FACTOR_NUMBER.items()):
-        w(f"      {lead_label(index)}: return {FACTOR_W}'d{number};")
-    w("      default: return '0;")
-    w("    endcase")
-    w("  endfunction")
-    w("")
-    w("endpackage")
-    return "\n".join(lines) + "\n"
+# The constants that the recurrence derives from ln 10 and the log thresholds are written by hand
+# in vdf_elem_pkg, and they must equal the values computed here.
+def check_package():
+    expected = {"ELEM_LN10_HI": LN10_HI, "ELEM_LN10_LO": LN10_LO,
+                "ELEM_R_W_NEG_TEN_LN10": W_NEG_TEN_LN10, "ELEM_R_THR_LOG2": THR_LOG2}
+    wrong = [name for name, value in expected.items() if PACKAGE.get(name) != value]
+    if wrong:
+        raise SystemExit("gen_vdf_elem_pkg: vdf_elem_pkg.sv disagrees with the computed "
+                         + ", ".join(f"{name} = {expected[name]}" for name in wrong))
 
 
 # bits of each port type that can take part in a table key
@@ -348,11 +321,19 @@ def render_module(name, ports, cases, key=("i_index",)):
 
 
 # The first factor of the logarithm in two steps: the interval index selects the number of a
-# shared factor in the package, and the number selects the factor or its logarithm.
+# shared factor, and the number selects the factor or its logarithm.
 def render_factor_module(name, outputs, functions, extra_inputs=(), packages=("vdf_elem_pkg",)):
     ports = [*extra_inputs, ("input", "elem_r_lead_t", "i_index"), *outputs]
     lines = render_header(name, ports, packages)
     w = lines.append
+    w("")
+    w("  function automatic elem_r_factor_t factor_number(elem_r_lead_t index);")
+    w("    case (index)")
+    for index, number in sorted(LOG_FACTOR_NUMBER.items()):
+        w(f"      {lead_label(index)}: return {FACTOR_W}'d{number};")
+    w("      default: return '0;")
+    w("    endcase")
+    w("  endfunction")
     for _, function, kind, entries in functions:
         w("")
         w(f"  function automatic {kind} {function}(elem_r_factor_t number);")
@@ -368,7 +349,7 @@ def render_factor_module(name, outputs, functions, extra_inputs=(), packages=("v
         if not output.startswith("o_"):
             w(f"  {kind} {output};")
     w("")
-    w("  assign number = elem_r_factor_number(i_index);")
+    w("  assign number = factor_number(i_index);")
     for output, function, _, _ in functions:
         w(f"  assign {output} = {function}(number);")
     w("")
@@ -460,9 +441,9 @@ def render_tables():
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--rtl", default=str(Path(__file__).parent),
-                        help="folder of the package and the table modules")
+    parser.add_argument("--rtl", default=str(RTL), help="folder of the table modules")
     args = parser.parse_args()
+    check_package()
 
     # the files are formatted as the rest of the RTL, and make lint compares them byte for byte
     formatter = shutil.which("verible-verilog-format")
@@ -470,8 +451,7 @@ def main():
         raise SystemExit("gen_vdf_elem_pkg: verible-verilog-format not found")
 
     folder = Path(args.rtl)
-    paths = [folder / "vdf_elem_pkg.sv"]
-    paths[0].write_text(render_package())
+    paths = []
     for name, text in render_tables().items():
         paths.append(folder / f"{name}.sv")
         paths[-1].write_text(text)

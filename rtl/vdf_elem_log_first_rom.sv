@@ -7,6 +7,102 @@ module vdf_elem_log_first_rom
     output elem_r_t_t o_term
 );
 
+  function automatic elem_r_factor_t factor_number(elem_r_lead_t index);
+    case (index)
+      8'h10:   return 5'd13;
+      8'h11:   return 5'd12;
+      8'h12:   return 5'd11;
+      8'h13:   return 5'd10;
+      8'h14:   return 5'd10;
+      8'h15:   return 5'd9;
+      8'h16:   return 5'd9;
+      8'h17:   return 5'd8;
+      8'h18:   return 5'd8;
+      8'h19:   return 5'd7;
+      8'h20:   return 5'd7;
+      8'h21:   return 5'd7;
+      8'h22:   return 5'd6;
+      8'h23:   return 5'd6;
+      8'h24:   return 5'd6;
+      8'h25:   return 5'd5;
+      8'h26:   return 5'd5;
+      8'h27:   return 5'd5;
+      8'h28:   return 5'd4;
+      8'h29:   return 5'd4;
+      8'h30:   return 5'd4;
+      8'h31:   return 5'd4;
+      8'h32:   return 5'd3;
+      8'h33:   return 5'd3;
+      8'h34:   return 5'd3;
+      8'h35:   return 5'd3;
+      8'h36:   return 5'd3;
+      8'h37:   return 5'd2;
+      8'h38:   return 5'd2;
+      8'h39:   return 5'd2;
+      8'h40:   return 5'd2;
+      8'h41:   return 5'd2;
+      8'h42:   return 5'd1;
+      8'h43:   return 5'd1;
+      8'h44:   return 5'd1;
+      8'h45:   return 5'd1;
+      8'h46:   return 5'd1;
+      8'h47:   return 5'd1;
+      8'h48:   return 5'd0;
+      8'h49:   return 5'd0;
+      8'h50:   return 5'd18;
+      8'h51:   return 5'd18;
+      8'h52:   return 5'd18;
+      8'h53:   return 5'd18;
+      8'h54:   return 5'd18;
+      8'h55:   return 5'd18;
+      8'h56:   return 5'd18;
+      8'h57:   return 5'd17;
+      8'h58:   return 5'd17;
+      8'h59:   return 5'd17;
+      8'h60:   return 5'd17;
+      8'h61:   return 5'd17;
+      8'h62:   return 5'd17;
+      8'h63:   return 5'd17;
+      8'h64:   return 5'd17;
+      8'h65:   return 5'd16;
+      8'h66:   return 5'd16;
+      8'h67:   return 5'd16;
+      8'h68:   return 5'd16;
+      8'h69:   return 5'd16;
+      8'h70:   return 5'd16;
+      8'h71:   return 5'd16;
+      8'h72:   return 5'd16;
+      8'h73:   return 5'd16;
+      8'h74:   return 5'd16;
+      8'h75:   return 5'd15;
+      8'h76:   return 5'd15;
+      8'h77:   return 5'd15;
+      8'h78:   return 5'd15;
+      8'h79:   return 5'd15;
+      8'h80:   return 5'd15;
+      8'h81:   return 5'd15;
+      8'h82:   return 5'd15;
+      8'h83:   return 5'd15;
+      8'h84:   return 5'd15;
+      8'h85:   return 5'd15;
+      8'h86:   return 5'd14;
+      8'h87:   return 5'd14;
+      8'h88:   return 5'd14;
+      8'h89:   return 5'd14;
+      8'h90:   return 5'd14;
+      8'h91:   return 5'd14;
+      8'h92:   return 5'd14;
+      8'h93:   return 5'd14;
+      8'h94:   return 5'd14;
+      8'h95:   return 5'd13;
+      8'h96:   return 5'd13;
+      8'h97:   return 5'd13;
+      8'h98:   return 5'd13;
+      8'h99:   return 5'd13;
+      default: return '0;
+    endcase
+  endfunction
+
   function automatic elem_r_t_t ln_term(elem_r_factor_t number);
     case (number)
       5'd0: return 184'h9838051175171239818421569180921526465438888364;
@@ -59,7 +155,7 @@ module vdf_elem_log_first_rom
 
   elem_r_factor_t number;
 
-  assign number = elem_r_factor_number(i_index);
+  assign number = factor_number(i_index);
   assign o_term = i_log10 ? log10_term(number) : ln_term(number);
 
 endmodule

@@ -13,6 +13,7 @@
       "elem_forward": test_elem_forward();
       "late_pair": test_elem_late_pair();
       "accuracy": test_elem_accuracy();
+      "elem_midpoint": test_elem_midpoint();
       default: found = 1'b0;
     endcase
   endtask
@@ -876,6 +877,110 @@
     $display("measure: accuracy shard, %0d vectors, %0d results written", index, written);
     if (written == index && index > 0) core.pass();
     else core.fail($sformatf("%0d of %0d results written", written, index));
+    core.elem_summary();
+  endtask
+
+  // Cases of "function argument result" lines, with the correctly rounded decimal128 result under
+  // roundTiesToEven. A result must equal the model's result toward +inf or toward -inf, and one
+  // that is faithful but not correctly rounded is reported without failing.
+  task test_elem_midpoint();
+    localparam logic [FMT_W-1:0] FORMATS[2] = '{FMT_D128_DPD, FMT_D128_BID};
+    string path;
+    string line;
+    int source;
+    vdf_instr issued[$];
+    data_t arguments[$];
+    data_t expected[$];
+    string texts[$];
+    string results[$];
+    if (!$value$plusargs("cases=%s", path)) begin
+      core.fail("elem_midpoint needs +cases=");
+      return;
+    end
+    source = $fopen(path, "r");
+    if (source == 0) begin
+      core.fail($sformatf("cannot open %0s", path));
+      return;
+    end
+    calm();
+    core.flush_permille = 0;
+    core.elem_collect   = 1'b1;
+    settle();
+    core.push(op(OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 5'd0, 5'd0, 5'd0, '0));
+
+    while ($fgets(
+        line, source
+    ) > 0) begin
+      string func;
+      string argument;
+      string result;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %s %s", func, argument, result) != 3 || func != "exp") begin
+        core.fail($sformatf("bad case line %0s", line));
+        continue;
+      end
+      foreach (FORMATS[f]) begin
+        data_t image = elem_value(FORMATS[f], argument);
+        issued.push_back(push_elem(OP_EXP, FORMATS[f], RM_TIES_EVEN, image, issued.size(), 1'b1));
+        arguments.push_back(image);
+        expected.push_back(elem_value(FORMATS[f], result));
+        texts.push_back($sformatf("exp(%0s) %0s", argument, vdf_instr::format_name(FORMATS[f])));
+        results.push_back(result);
+      end
+    end
+    $fclose(source);
+    core.drain();
+    if (core.hung) return;
+    if (issued.size() == 0) core.fail("no case in the cases file");
+    if (core.elem_done.size() != issued.size()) begin
+      core.fail($sformatf("%0d of %0d cases committed", core.elem_done.size(), issued.size()));
+    end
+
+    // neighbours from the model
+    foreach (core.elem_done[i]) begin
+      int index = -1;
+      data_t seen = core.elem_done_data[i];
+      data_t neighbour[2];
+      foreach (issued[j]) if (issued[j] == core.elem_done[i]) index = j;
+      if (index < 0) continue;
+      foreach (neighbour[k]) begin
+        bit [63:0] int_result;
+        bit [63:0] new_status;
+        int unsigned flags;
+        int unsigned trap;
+        int unsigned cause;
+        int unsigned writes_reg;
+        int unsigned new_status_valid;
+        vdf_model_exec(32'(OP_EXP), 32'(issued[index].format), k == 0 ? 32'(RM_DOWN) : 32'(RM_UP),
+                       arguments[index], '0, '0, '0, '0, neighbour[k], int_result, flags, trap,
+                       cause, writes_reg, new_status_valid, new_status);
+      end
+      if (expected[index] != neighbour[0] && expected[index] != neighbour[1]) begin
+        core.fail($sformatf(
+                  "%0s: the cases file gives %032h, outside the model's %032h and %032h",
+                  texts[index],
+                  expected[index],
+                  neighbour[0],
+                  neighbour[1]
+                  ));
+      end else if (seen != neighbour[0] && seen != neighbour[1]) begin
+        core.fail($sformatf(
+                  "%0s: result %032h is not faithful, the neighbours are %032h and %032h",
+                  texts[index],
+                  seen,
+                  neighbour[0],
+                  neighbour[1]
+                  ));
+      end else begin
+        if (seen != expected[index]) begin
+          $display("top_elem_midpoint: %0s gives %032h toward %0s, not the correctly rounded %0s",
+                   texts[index], seen, seen == neighbour[1] ? "+inf" : "-inf", results[index]);
+        end
+        core.pass();
+      end
+    end
+    core.elem_done.delete();
+    core.elem_done_data.delete();
     core.elem_summary();
   endtask
 
