@@ -148,12 +148,13 @@ module vdf_issue
   assign in_op = opcode_e'(i_op_opcode);
 
   always_comb begin
-    in_illegal = !op_legal(i_op_opcode) || !fmt_legal(i_op_format) || !rmode_legal(i_op_round) ||
-        (in_op == OP_SR_WRITE && i_op_int[SR_RMODE_LSB+:RND_W] > RND_W'(RM_ZERO));
+    in_illegal = !op_legal(i_op_opcode) || !op_fmt_legal(in_op, i_op_format) || !rmode_legal(
+        i_op_round) || (in_op == OP_SR_WRITE && i_op_int[SR_RMODE_LSB+:RND_W] > RND_W'(RM_ZERO));
     in_used = in_illegal ? '0 : op_sources(in_op);
     in_wide_bid = !in_illegal && i_op_format[FMT_D128_BIT] && i_op_format[FMT_BID_BIT] &&
         in_used != '0;
-    in_int_bid = !in_illegal && (in_op == OP_CVT_FROM_S64 || in_op == OP_CVT_FROM_U64);
+    in_int_bid = !in_illegal &&
+        (in_op == OP_CVT_FROM_S64 || in_op == OP_CVT_FROM_U64 || in_op == OP_CVT_FROM_B64);
     if (in_wide_bid && in_used[SRC_C]) begin
       in_bid_last = BID_SEL_W'(SRC_C);
     end else if (in_wide_bid && in_used[SRC_B]) begin

@@ -99,6 +99,23 @@ package vdf_pkg;
   localparam int ELEM_LAT_D128 = 100;
   /* verilator lint_on UNUSEDPARAM */
 
+  // binary64 conversion pipe, its borrowed passes and the round class of a binary64 result
+  localparam int BIN_LAT = 15;
+  localparam int BIN_PASS_FIRST = 2;
+  localparam int BIN_PASSES = 3;
+  localparam int RND_LAT_B64 = 4;
+
+  // binary64 interchange fields
+  localparam int B64_W = 64;
+  localparam int B64_FRAC_W = 52;
+  localparam int B64_EXP_W = 11;
+  localparam int B64_PREC = B64_FRAC_W + 1;
+  localparam int B64_QUIET_BIT = B64_FRAC_W - 1;
+  localparam int B64_BIAS = 1023;
+  localparam int B64_EMIN = 1 - B64_BIAS;
+  localparam int B64_EMAX = B64_BIAS;
+  localparam int B64_ETINY = B64_EMIN - B64_FRAC_W;
+
   // BID converter source select
   localparam int BID_SEL_W = 2;
 
@@ -116,7 +133,9 @@ package vdf_pkg;
   // or a late booking of the divider can hold
   localparam int ELEM_PASS_FIRST = 2;
   localparam int ELEM_PASS_SLOTS = 3;
-  localparam int RSV_ISSUE_REACH = PIPE_BASE + MUL_LAT_D128 + RND_LAT_D128;
+  localparam int MUL_REACH = PIPE_BASE + MUL_LAT_D128 + RND_LAT_D128;
+  localparam int BIN_REACH = PIPE_BASE + BIN_LAT + RND_LAT_B64;
+  localparam int RSV_ISSUE_REACH = MUL_REACH > BIN_REACH ? MUL_REACH : BIN_REACH;
   localparam int ELEM_LEAD = RSV_ISSUE_REACH - RND_LAT_D64;
   localparam int RSV_HORIZON = ELEM_LEAD + RND_LAT_D128 + 2;
 
@@ -176,6 +195,8 @@ package vdf_pkg;
     OP_CVT_FROM_PACKED = 6'h28,
     OP_CVT_TO_PACKED_LO = 6'h29,
     OP_CVT_TO_PACKED_HI = 6'h2a,
+    OP_CVT_FROM_B64 = 6'h2c,
+    OP_CVT_TO_B64 = 6'h2d,
     OP_SR_READ = 6'h30,
     OP_SR_WRITE = 6'h31
   } opcode_e;
@@ -211,7 +232,8 @@ package vdf_pkg;
     KIND_DEC = 3'd1,
     KIND_INT = 3'd2,
     KIND_PACKED = 3'd3,
-    KIND_STATUS = 3'd4
+    KIND_STATUS = 3'd4,
+    KIND_BIN = 3'd5
   } kind_e;
 
   typedef enum logic [2:0] {
@@ -219,7 +241,8 @@ package vdf_pkg;
     PIPE_MUL  = 3'd1,
     PIPE_DIV  = 3'd2,
     PIPE_ELEM = 3'd3,
-    PIPE_CVT  = 3'd4
+    PIPE_CVT  = 3'd4,
+    PIPE_BIN  = 3'd5
   } pipe_e;
 
   // flags in status register order
@@ -423,6 +446,14 @@ package vdf_pkg;
     return count;
   endfunction
 
+  // every one of the low count digits below ten
+  function automatic logic bcd_valid(bcd_wide_t value, int count);
+    for (int i = 0; i < count; i++) begin
+      if (value[4*i+:4] > 4'd9) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // callers take the low digits of their own width
   function automatic bcd_wide_t nines_complement(bcd_wide_t value);
     bcd_wide_t result;
@@ -444,14 +475,24 @@ package vdf_pkg;
       OP_QUANT, OP_RESCALE, OP_RINT, OP_RINTX, OP_COPY, OP_NEG, OP_ABS, OP_EXP, OP_LN, OP_LOG10,
       OP_EXP10, OP_CVT_D64DPD, OP_CVT_D64BID, OP_CVT_D128DPD, OP_CVT_D128BID, OP_CVT_FROM_S64,
       OP_CVT_FROM_U64, OP_CVT_TO_S64, OP_CVT_TO_U64, OP_CVT_FROM_PACKED, OP_CVT_TO_PACKED_LO,
-      OP_CVT_TO_PACKED_HI, OP_SR_READ, OP_SR_WRITE:
+      OP_CVT_TO_PACKED_HI, OP_CVT_FROM_B64, OP_CVT_TO_B64, OP_SR_READ, OP_SR_WRITE:
       op_legal = 1'b1;
       default: op_legal = 1'b0;
     endcase
   endfunction
 
+  function automatic logic op_binary(opcode_e op);
+    return op == OP_CVT_FROM_B64 || op == OP_CVT_TO_B64;
+  endfunction
+
+  // the binary64 conversions have no decimal128 side
+  function automatic logic op_fmt_legal(opcode_e op, logic [FMT_W-1:0] fmt);
+    return fmt_legal(fmt) && !(op_binary(op) && fmt[1]);
+  endfunction
+
   function automatic pipe_e op_pipe(opcode_e op);
     case (op)
+      OP_CVT_FROM_B64, OP_CVT_TO_B64: op_pipe = PIPE_BIN;
       OP_MUL, OP_FMA: op_pipe = PIPE_MUL;
       OP_DIV, OP_SQRT, OP_REM: op_pipe = PIPE_DIV;
       OP_EXP, OP_LN, OP_LOG10, OP_EXP10: op_pipe = PIPE_ELEM;
@@ -470,14 +511,15 @@ package vdf_pkg;
       OP_CVT_FROM_PACKED:
       op_sources = 3'b011;
       OP_FMA: op_sources = 3'b111;
-      OP_SR_READ, OP_SR_WRITE, OP_CVT_FROM_S64, OP_CVT_FROM_U64: op_sources = 3'b000;
+      OP_SR_READ, OP_SR_WRITE, OP_CVT_FROM_S64, OP_CVT_FROM_U64, OP_CVT_FROM_B64:
+      op_sources = 3'b000;
       default: op_sources = 3'b001;
     endcase
   endfunction
 
   function automatic kind_e op_kind(opcode_e op);
     case (op)
-      OP_CMPQ, OP_CMPS, OP_CVT_TO_S64, OP_CVT_TO_U64, OP_SR_READ: op_kind = KIND_INT;
+      OP_CMPQ, OP_CMPS, OP_CVT_TO_S64, OP_CVT_TO_U64, OP_CVT_TO_B64, OP_SR_READ: op_kind = KIND_INT;
       OP_CVT_TO_PACKED_LO, OP_CVT_TO_PACKED_HI: op_kind = KIND_PACKED;
       OP_SR_WRITE: op_kind = KIND_STATUS;
       default: op_kind = KIND_DEC;

@@ -39,6 +39,10 @@ module vdf_reserve
   localparam int BORROW_OUT = BORROW_IN + MUL_LAT_D64;
   localparam int PASS_IN = PIPE_BASE + ELEM_PASS_FIRST + BORROW_IN;
   localparam int PASS_OUT = PIPE_BASE + ELEM_PASS_FIRST + BORROW_OUT;
+  localparam int BIN_IN = PIPE_BASE + BIN_PASS_FIRST;
+  localparam int BIN_OUT = BIN_IN + MUL_LAT_D64;
+  localparam int BIN_ENTRY = PIPE_BASE + BIN_LAT;
+  localparam int ENTRY_REACH = BIN_ENTRY > MUL_OUT_D128 ? BIN_ENTRY : MUL_OUT_D128;
   localparam int LEAD_ENTRY = ELEM_LEAD + 1;
   localparam int COUNT_W = $clog2(HORIZON);
 
@@ -62,6 +66,8 @@ module vdf_reserve
   logic        [HORIZON-1:0] borrow_mul_out;
   logic        [HORIZON-1:0] issue_pass_in;
   logic        [HORIZON-1:0] issue_pass_out;
+  logic        [HORIZON-1:0] bin_mul_in;
+  logic        [HORIZON-1:0] bin_mul_out;
   logic        [HORIZON-1:0] lead_entry;
   logic        [HORIZON-1:0] lead_exit;
   logic        [HORIZON-1:0] release_entry;
@@ -72,10 +78,13 @@ module vdf_reserve
   logic                      add_free;
   logic                      mul_free;
   logic                      cvt_free;
+  logic                      bin_free;
+  logic                      elem_free;
   logic                      elem_issue;
   int unsigned               arrive_at;
   int unsigned               mul_out_at;
   int unsigned               head_rl;
+  int unsigned               bin_rl;
 
   logic                      div_busy_r;
   tag_t                      div_tag_r;
@@ -104,7 +113,8 @@ module vdf_reserve
   logic                      elem_due;
   logic                      borrow_wait;
 
-  if (LEAD_ENTRY <= PIPE_BASE + MUL_LAT_D128 || LEAD_ENTRY + RND_LAT_D64 <= RSV_ISSUE_REACH)
+  if (LEAD_ENTRY <= ENTRY_REACH || LEAD_ENTRY + RND_LAT_D64 <= RSV_ISSUE_REACH ||
+      BIN_ENTRY + RND_LAT_B64 > RSV_ISSUE_REACH)
   begin : g_lead_check
     $error("ELEM_LEAD must reach past every round slot that issue books");
   end
@@ -125,6 +135,7 @@ module vdf_reserve
   assign arrive_at = i_head_d128 ? ARRIVE_D128 : ARRIVE_D64;
   assign mul_out_at = i_head_d128 ? MUL_OUT_D128 : MUL_OUT_D64;
   assign head_rl = i_head_d128 ? RND_LAT_D128 : RND_LAT_D64;
+  assign bin_rl = i_head_op == OP_CVT_TO_B64 ? RND_LAT_B64 : head_rl;
 
   assign add_free = !arrive_r[arrive_at] && add_found;
   assign mul_free = !mul_in_r[MUL_IN] && !(i_head_d128 && mul_in_r[MUL_IN+1]) &&
@@ -134,13 +145,33 @@ module vdf_reserve
                     !pass_out_r[mul_out_at];
   assign cvt_free = !entry_r[CVT_OUT] && !exit_r[CVT_OUT+head_rl];
 
+  // array cycles of the binary64 conversion passes
+  always_comb begin
+    bin_mul_in  = '0;
+    bin_mul_out = '0;
+    for (int i = 0; i < BIN_PASSES; i++) begin
+      bin_mul_in[BIN_IN+i]   = 1'b1;
+      bin_mul_out[BIN_OUT+i] = 1'b1;
+    end
+  end
+
+  assign bin_free = ((mul_in_r | pass_in_r) & bin_mul_in) == '0 &&
+                    ((mul_out_r | pass_out_r) & bin_mul_out) == '0 &&
+                    !entry_r[BIN_ENTRY] && !exit_r[BIN_ENTRY+bin_rl] && !borrow_wait;
+
+  // A conversion issued just before an elementary operation can hold the array in its pass
+  // cycles, so they are checked as a multiply checks its own.
+  assign elem_free = !elem_busy_r && (issue_pass_in & mul_in_r) == '0 &&
+                     (issue_pass_out & mul_out_r) == '0;
+
   always_comb begin
     case (i_head_pipe)
       PIPE_ADD:  o_head_free = add_free;
       PIPE_MUL:  o_head_free = mul_free;
       PIPE_CVT:  o_head_free = cvt_free;
+      PIPE_BIN:  o_head_free = bin_free;
       PIPE_DIV:  o_head_free = !div_busy_r;
-      PIPE_ELEM: o_head_free = !elem_busy_r;
+      PIPE_ELEM: o_head_free = elem_free;
       default:   o_head_free = 1'b0;
     endcase
   end
@@ -172,6 +203,12 @@ module vdf_reserve
         PIPE_CVT: begin
           issue_entry[CVT_OUT] = 1'b1;
           issue_exit[CVT_OUT+head_rl] = 1'b1;
+        end
+        PIPE_BIN: begin
+          issue_mul_in = bin_mul_in;
+          issue_mul_out = bin_mul_out;
+          issue_entry[BIN_ENTRY] = 1'b1;
+          issue_exit[BIN_ENTRY+bin_rl] = 1'b1;
         end
         default: ;
       endcase
@@ -409,13 +446,27 @@ module vdf_reserve
     ((issue_mul_out | borrow_mul_out) & mul_out_r) == '0 &&
     (issue_mul_out & borrow_mul_out) == '0);
 
-  // multiplies stay off pass bookings
+  // multiplies and conversions stay off pass bookings
   a_pass_in_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue_mul_in & pass_in_r) == '0 && (issue_pass_in & (mul_in_r | borrow_mul_in)) == '0);
+    (issue_mul_in & pass_in_r) == '0 &&
+    (!elem_issue || (issue_pass_in & (mul_in_r | borrow_mul_in)) == '0));
   a_pass_out_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue_mul_out & pass_out_r) == '0 && (issue_pass_out & (mul_out_r | borrow_mul_out)) == '0);
+    (issue_mul_out & pass_out_r) == '0 &&
+    (!elem_issue || (issue_pass_out & (mul_out_r | borrow_mul_out)) == '0));
+
+  // conversion passes and round slots free when booked
+  a_bin_array :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue && i_head_pipe == PIPE_BIN) |->
+    (bin_mul_in & (mul_in_r | pass_in_r | borrow_mul_in)) == '0 &&
+    (bin_mul_out & (mul_out_r | pass_out_r | borrow_mul_out)) == '0);
+  a_bin_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue && i_head_pipe == PIPE_BIN) |->
+    !(entry_r[BIN_ENTRY] || late_entry[BIN_ENTRY] || lead_entry[BIN_ENTRY]) &&
+    !(exit_r[BIN_ENTRY+bin_rl] || late_exit[BIN_ENTRY+bin_rl] || lead_exit[BIN_ENTRY+bin_rl]));
 
   // announcement before request, pair free
   a_announce_alone :

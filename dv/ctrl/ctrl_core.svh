@@ -265,8 +265,10 @@
     opcode_e op;
     bit known;
     op = opcode_e'(in.opcode);
+    // the binary64 conversions have no decimal128 format
     in.illegal = !op_legal(in.opcode) || !fmt_legal(in.fmt) || !rmode_legal(in.rnd) ||
-        (in.opcode == OP_SR_WRITE && in.imm[SR_RMODE_LSB+:3] > 3'd4);
+        (in.opcode == OP_SR_WRITE && in.imm[SR_RMODE_LSB+:3] > 3'd4) ||
+        ((op == OP_CVT_FROM_B64 || op == OP_CVT_TO_B64) && in.fmt[1]);
     in.d128 = !in.illegal && op_d128(op, in.fmt);
     in.bid = !in.illegal && op_bid(op, in.fmt);
     in.kind = in.illegal ? KIND_NONE : op_kind(op);
@@ -777,6 +779,11 @@
             needed
             ));
       cov_bid_extra++;
+    end else if (!in.illegal && opcode_e'(in.opcode) == OP_CVT_FROM_B64) begin
+      // the image goes through the shared converter as a from-integer operand does
+      check(bid_count == 1 && bid_tag == in.tag && bid_mask == 3'b001 && bid_at[0] == now,
+            $sformatf("tag %0d (binary64 to decimal64) spent %0d converter cycles (sources %b)",
+                      in.tag, bid_count, bid_mask));
     end else if (!in.illegal && !(in.d128 && in.bid) && pipe != PIPE_CVT) begin
       check(!(bid_count > 0 && bid_tag == in.tag), $sformatf(
             "tag %0d used the shared BID converter", in.tag));

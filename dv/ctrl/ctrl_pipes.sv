@@ -101,6 +101,14 @@ module ctrl_pipes
     foreach (keys[i]) owner.delete(keys[i]);
   endfunction
 
+  // array input taken by another operation or a pass in the cycles given
+  function automatic bit array_busy(int from, int to);
+    for (int at = from; at <= to; at++) begin
+      if (owner.exists(longint'(at) * 8 + longint'(SLOT_MUL_IN))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic res_t make_result(record_t rec);
     res_t res;
     value_t value;
@@ -146,9 +154,11 @@ module ctrl_pipes
     int entry;
     int rl;
     int unit;
+    int first_pass;
 
     pipe = rec.ctl.illegal ? PIPE_ADD : op_pipe(rec.ctl.op);
     rl = round_lat(rec.ctl.d128);
+    if (pipe == PIPE_BIN && rec.ctl.op == OP_CVT_TO_B64) rl = RND_LAT_B64;
     rec.id = next_id++;
 
     case (pipe)
@@ -167,6 +177,17 @@ module ctrl_pipes
         book(SLOT_MUL_OUT, entry, rec.id, rec.ctl.tag);
       end
       PIPE_CVT: entry = now + UNPACK_LAT + CVT_LAT;
+      PIPE_BIN: begin
+        first_pass = now + UNPACK_LAT + BIN_PASS_FIRST;
+        bin_issued++;
+        if (late_busy[1]) bin_beside_elem++;
+        if (array_busy(first_pass - 3, first_pass + BIN_PASSES + 2)) bin_beside_mul++;
+        for (int i = 0; i < BIN_PASSES; i++) begin
+          book(SLOT_MUL_IN, first_pass + i, rec.id, rec.ctl.tag);
+          book(SLOT_MUL_OUT, first_pass + MUL_LAT_D64 + i, rec.id, rec.ctl.tag);
+        end
+        entry = now + UNPACK_LAT + BIN_LAT;
+      end
       default: begin
         unit = pipe == PIPE_DIV ? 0 : 1;
         check(!late_busy[unit], $sformatf(
@@ -203,6 +224,9 @@ module ctrl_pipes
           now - late_ready[unit]));
     late_grants++;
     late_grant_at[unit] = now;
+    if (now - late_ready[unit] > late_wait_worst[rec.ctl.d128]) begin
+      late_wait_worst[rec.ctl.d128] = now - late_ready[unit];
+    end
     if (unit == 1 && elem_announce_cycle >= 0) begin
       check(now == late_ready[unit], $sformatf(
             "announced result of tag %0d granted %0d cycles after its request", rec.ctl.tag,
@@ -335,6 +359,7 @@ module ctrl_pipes
     if (i_flush_valid) begin
       foreach (flight[i]) begin
         if (tag_older(i_flush_tag, flight[i].ctl.tag) && flight[i].exit_cycle > now) begin
+          if (!flight[i].ctl.illegal && op_pipe(flight[i].ctl.op) == PIPE_BIN) bin_flushed++;
           release_id(flight[i].id, now);
         end else begin
           kept.push_back(flight[i]);

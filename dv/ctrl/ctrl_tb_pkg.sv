@@ -30,6 +30,15 @@ package ctrl_tb_pkg;
   int late_grant_at[2];
   int late_rl[2];
 
+  // binary64 conversions seen by the model
+  int bin_issued;
+  int bin_beside_mul;
+  int bin_beside_elem;
+  int bin_flushed;
+
+  // longest wait of a late result for its grant, by result format
+  int late_wait_worst[2];
+
   // borrowed passes seen by the model
   int borrow_grants;
   int borrow_max_wait;

@@ -10,6 +10,7 @@
     int w_elem;
     int w_status;
     int w_illegal;
+    int w_bin;
     int src_lo;
     int src_hi;
     int dst_lo;
@@ -60,6 +61,11 @@
   };
   localparam logic [OPC_W-1:0] ELEM_OPS[4] = '{OP_EXP, OP_LN, OP_LOG10, OP_EXP10};
   localparam logic [OPC_W-1:0] DIV_OPS[3] = '{OP_DIV, OP_SQRT, OP_REM};
+  localparam logic [OPC_W-1:0] BIN_OPS[2] = '{OP_CVT_FROM_B64, OP_CVT_TO_B64};
+
+  // wait of a divide or unannounced elementary result for its round slots, decimal64 and
+  // decimal128
+  localparam int LATE_WAIT_MAX[2] = '{21, 20};
   localparam logic [OPC_W-1:0] UNDEFINED_OPS[8] = '{
       6'h07,
       6'h13,
@@ -259,7 +265,7 @@
     end
 
     total = weights.w_add + weights.w_cmp + weights.w_mul + weights.w_cvt + weights.w_div + weights.w_elem +
-          weights.w_status + weights.w_illegal;
+          weights.w_status + weights.w_illegal + weights.w_bin;
     draw = int'($urandom_range(total - 1));
     fmt = {
       1'b0, int'($urandom_range(99)) < weights.d128_pct, int'($urandom_range(99)) < weights.bid_pct
@@ -272,6 +278,7 @@
     else if ((draw -= weights.w_cvt) < 0) opcode = CVT_OPS[$urandom_range(10)];
     else if ((draw -= weights.w_div) < 0) opcode = DIV_OPS[$urandom_range(2)];
     else if ((draw -= weights.w_elem) < 0) opcode = ELEM_OPS[$urandom_range(3)];
+    else if ((draw -= weights.w_bin) < 0) opcode = BIN_OPS[$urandom_range(1)];
     else if ((draw -= weights.w_status) < 0) begin
       if ($urandom_range(1) != 0)
         return mk_op(
@@ -328,6 +335,7 @@
     base.w_elem = 0;
     base.w_status = 0;
     base.w_illegal = 0;
+    base.w_bin = 0;
     base.src_lo = 0;
     base.src_hi = 31;
     base.dst_lo = 0;
@@ -3284,6 +3292,300 @@
     dump_registers();
   endtask
 
+  // Bookings of an operation issued in cycle t, from the booking rules of the interface manual:
+  // array inputs, multiplier exits, round entry and round exit (-1 for none).
+  typedef struct {
+    int in_at[3];
+    int ins;
+    int out_at[3];
+    int outs;
+    int entry;
+    int exit_at;
+  } booking_t;
+
+  function automatic booking_t booked(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt, int t);
+    booking_t slots;
+    logic [2:0] mask;
+    slots.ins = 0;
+    slots.outs = 0;
+    slots.entry = -1;
+    slots.exit_at = -1;
+    case (opcode)
+      OP_MUL, OP_FMA: begin
+        slots.in_at[slots.ins++] = t + 3;
+        if (fmt[1]) slots.in_at[slots.ins++] = t + 4;
+        slots.entry = t + (fmt[1] ? 13 : 11);
+        slots.out_at[slots.outs++] = slots.entry;
+        slots.exit_at = slots.entry + (fmt[1] ? 3 : 2);
+      end
+      OP_CVT_FROM_B64, OP_CVT_TO_B64: begin
+        for (int i = 0; i < 3; i++) begin
+          slots.in_at[slots.ins++] = t + 5 + i;
+          slots.out_at[slots.outs++] = t + 13 + i;
+        end
+        slots.entry = t + 18;
+        slots.exit_at = t + (opcode == OP_CVT_TO_B64 ? 22 : 20);
+      end
+      default: begin
+        // pass slots of exp, 10^x, ln and log10 in the pass-slot table
+        case (opcode)
+          OP_EXP: mask = fmt[1] ? 3'b110 : 3'b010;
+          OP_EXP10, OP_LN: mask = fmt[1] ? 3'b111 : 3'b011;
+          default: mask = 3'b001;
+        endcase
+        for (int i = 0; i < 3; i++) begin
+          if (mask[i]) begin
+            slots.in_at[slots.ins++] = t + 6 + i;
+            slots.out_at[slots.outs++] = t + 14 + i;
+          end
+        end
+      end
+    endcase
+    return slots;
+  endfunction
+
+  function automatic bit bookings_meet(booking_t first, booking_t second);
+    for (int i = 0; i < first.ins; i++) begin
+      for (int j = 0; j < second.ins; j++) if (first.in_at[i] == second.in_at[j]) return 1'b1;
+    end
+    for (int i = 0; i < first.outs; i++) begin
+      for (int j = 0; j < second.outs; j++) if (first.out_at[i] == second.out_at[j]) return 1'b1;
+    end
+    return (first.entry >= 0 && first.entry == second.entry) ||
+        (first.exit_at >= 0 && first.exit_at == second.exit_at);
+  endfunction
+
+  function automatic string op_label(logic [OPC_W-1:0] opcode, logic [FMT_W-1:0] fmt);
+    return $sformatf("opcode %h d%0d", opcode, fmt[1] ? 128 : 64);
+  endfunction
+
+  // two operations on the array, the second issued in the first cycle that its bookings allow
+  task automatic bin_pair_case(logic [OPC_W-1:0] first_op, logic [FMT_W-1:0] first_fmt,
+                               logic [OPC_W-1:0] second_op, logic [FMT_W-1:0] second_fmt,
+                               int gap, ref int held);
+    instr_t first;
+    instr_t second;
+    int earliest;
+    int expect_issue;
+    string label;
+    label = $sformatf("%s then %s, %0d apart", op_label(first_op, first_fmt),
+                      op_label(second_op, second_fmt), gap);
+    first  = mk_op(first_op, first_fmt, RM_TIES_EVEN, 1, 2, 3, 10, {$urandom, $urandom});
+    second = mk_op(second_op, second_fmt, RM_TIES_EVEN, 4, 5, 6, 11, {$urandom, $urandom}, gap);
+    void'(plan_dispatch(first, 4));
+    add(first);
+    add(second);
+    wait_drain();
+    if (!seq_issue.exists(first.seq) || !seq_issue.exists(second.seq)) begin
+      check(1'b0, $sformatf("%s: not issued", label));
+      return;
+    end
+    check(seq_issue[first.seq] == seq_disp[first.seq] + 1, $sformatf(
+          "%s: first issued %0d cycles after its dispatch", label,
+          seq_issue[first.seq] - seq_disp[first.seq]));
+    earliest = seq_disp[second.seq] + 1;
+    if (earliest <= seq_issue[first.seq]) earliest = seq_issue[first.seq] + 1;
+    expect_issue = earliest;
+    while (bookings_meet(booked(first_op, first_fmt, seq_issue[first.seq]),
+                         booked(second_op, second_fmt, expect_issue))) begin
+      expect_issue++;
+    end
+    check(seq_issue[second.seq] == expect_issue, $sformatf(
+          "%s: second issued in cycle %0d, expected %0d", label, seq_issue[second.seq],
+          expect_issue));
+    if (expect_issue > earliest) held++;
+  endtask
+
+  // conversions placed before and after multiplies, elementary operations and conversions
+  task automatic test_bin_booking();
+    logic [OPC_W-1:0] others[$];
+    logic [FMT_W-1:0] other_fmts[$];
+    int held;
+    int spacing_bad;
+    int first_seq;
+    preload();
+    elem_pass_pct = 100;
+    late_latency[1] = 60;
+
+    // alone, and with a decimal128 format
+    foreach (BIN_OPS[i]) begin
+      for (int fmt = 0; fmt < 3; fmt++) begin
+        instr_t in;
+        in = mk_op(BIN_OPS[i], 3'(fmt), RM_TIES_EVEN, 1, 0, 0, 10, {$urandom, $urandom});
+        add(in);
+        wait_drain();
+        expect_latency(in.seq, fmt[1] ? 10 : (BIN_OPS[i] == OP_CVT_TO_B64 ? 23 : 21),
+                       op_label(BIN_OPS[i], 3'(fmt)));
+      end
+    end
+
+    // one conversion beside one other operation
+    others = '{OP_MUL, OP_FMA, OP_CVT_FROM_B64, OP_CVT_TO_B64};
+    other_fmts = '{FMT_D64_DPD, FMT_D128_DPD, FMT_D64_DPD, FMT_D64_BID};
+    foreach (ELEM_OPS[f]) begin
+      others.push_back(ELEM_OPS[f]);
+      other_fmts.push_back(FMT_D64_DPD);
+      others.push_back(ELEM_OPS[f]);
+      other_fmts.push_back(FMT_D128_DPD);
+    end
+    held = 0;
+    foreach (BIN_OPS[i]) begin
+      foreach (others[k]) begin
+        for (int gap = 0; gap < 10; gap++) begin
+          logic [FMT_W-1:0] fmt;
+          fmt = gap % 2 != 0 ? FMT_D64_BID : FMT_D64_DPD;
+          bin_pair_case(BIN_OPS[i], fmt, others[k], other_fmts[k], gap, held);
+          bin_pair_case(others[k], other_fmts[k], BIN_OPS[i], fmt, gap, held);
+        end
+      end
+    end
+    check(held > 0, "an operation waited for the bookings of the one before it");
+
+    // a stream of conversions issues one every three cycles
+    first_seq = seq_next;
+    for (int k = 0; k < 24; k++) begin
+      add_new(mk_op(BIN_OPS[k%3==0], k % 2 != 0 ? FMT_D64_BID : FMT_D64_DPD, RM_TIES_EVEN, k % 8,
+                    0, 0, 12 + k % 8, {$urandom, $urandom}));
+    end
+    wait_drain();
+    spacing_bad = 0;
+    for (int k = 1; k < 24; k++) begin
+      if (seq_issue[first_seq+k] - seq_issue[first_seq+k-1] != 3) spacing_bad++;
+    end
+    check(spacing_bad == 0, $sformatf(
+          "%0d of 23 conversions in a stream not issued three cycles after the one before",
+          spacing_bad));
+    check(elem_pass_refused == 0 && elem_announce_late == 0,
+          "every pass and announced result granted at once");
+    late_latency = '{-1, -1};
+    elem_pass_pct = 70;
+    $display("conversion booking: %0d conversions, %0d second operations held", bin_issued, held);
+    dump_registers();
+  endtask
+
+  // late divide and elementary results that finish around the round slots of a conversion
+  task automatic test_bin_late();
+    int moved;
+    preload();
+    moved = 0;
+    for (int unit = 0; unit < 2; unit++) begin
+      foreach (BIN_OPS[i]) begin
+        for (int wide = 0; wide < 2; wide++) begin
+          for (int offset = -4; offset <= 6; offset++) begin
+            instr_t late;
+            instr_t conversion;
+            int entry;
+            int exit_at;
+            int rl;
+            int expect_grant;
+            string label;
+            late = mk_op(unit == 0 ? OP_DIV : OP_LOG10, wide != 0 ? FMT_D128_DPD : FMT_D64_DPD,
+                         RM_TIES_EVEN, 1, 2, 0, 10);
+            conversion = mk_op(BIN_OPS[i], FMT_D64_DPD, RM_TIES_EVEN, 3, 0, 0, 11,
+                               {$urandom, $urandom});
+            void'(plan_dispatch(late, 4));
+            add(late);
+            add(conversion);
+            // the result is ready around the conversion's round entry, too early to be announced
+            late_latency[unit] = 18 + offset;
+            wait_drain();
+            label = $sformatf("%s d%0d ready %0d cycles from the round entry of %s",
+                              unit == 0 ? "divide" : "log10", wide != 0 ? 128 : 64, offset,
+                              op_label(BIN_OPS[i], FMT_D64_DPD));
+            if (!seq_issue.exists(conversion.seq)) begin
+              check(1'b0, $sformatf("%s: conversion not issued", label));
+              continue;
+            end
+            entry = seq_issue[conversion.seq] + 18;
+            exit_at = seq_issue[conversion.seq] + (BIN_OPS[i] == OP_CVT_TO_B64 ? 22 : 20);
+            rl = wide != 0 ? 3 : 2;
+            expect_grant = late_ready_at[unit];
+            while (expect_grant + 1 == entry || expect_grant + 1 + rl == exit_at) expect_grant++;
+            check(late_grant_at[unit] == expect_grant, $sformatf(
+                  "%s: granted in cycle %0d, expected %0d", label, late_grant_at[unit],
+                  expect_grant));
+            if (expect_grant > late_ready_at[unit]) moved++;
+          end
+        end
+      end
+    end
+    late_latency = '{-1, -1};
+    check(moved > 0, "a late result was moved off the round slots of a conversion");
+
+    // a conversion flushed at every cycle from its dispatch to its report
+    for (int keep = 0; keep < 2; keep++) begin
+      for (int offset = 0; offset <= 23; offset++) begin
+        instr_t conversion;
+        int planned;
+        tag_t conversion_tag;
+        conversion = mk_op(BIN_OPS[offset%2], FMT_D64_DPD, RM_TIES_EVEN, 1, 0, 0, 10,
+                           {$urandom, $urandom});
+        planned = plan_dispatch(conversion, 4);
+        conversion_tag = next_tag;
+        add(conversion);
+        for (int k = 0; k < 12; k++) begin
+          add_new(mk_op(k % 3 == 0 ? BIN_OPS[k%2] : OP_FMA, k % 4 == 1 ? FMT_D128_DPD : FMT_D64_DPD,
+                        RM_TIES_EVEN, k % 8, (k + 1) % 8, (k + 2) % 8, 16 + k % 8,
+                        {$urandom, $urandom}));
+        end
+        while (cycle < planned + offset) tick();
+        force_flush_tag = keep != 0 ? conversion_tag : conversion_tag - 1'b1;
+        force_flush = 1'b1;
+        wait_drain();
+      end
+    end
+    check(bin_flushed > 0, "a flush removed a conversion between issue and report");
+    $display("conversions beside late results: %0d grants moved, %0d conversions flushed", moved,
+             bin_flushed);
+    dump_registers();
+  endtask
+
+  // conversions among decimal64 and decimal128 multiplies, elementary operations, divides and
+  // flushes
+  task automatic test_bin_mix();
+    preload();
+    mix.src_lo = 0;
+    mix.src_hi = 11;
+    mix.dst_lo = 0;
+    mix.dst_hi = 11;
+    mix.w_add = 3;
+    mix.w_mul = 6;
+    mix.w_div = 1;
+    mix.w_elem = 2;
+    mix.w_bin = 5;
+    mix.d128_pct = 40;
+    mix.mem_pct = 20;
+    flush_pct = 2;
+    late_min = 10;
+    late_max = 60;
+    elem_pass_pct = 100;
+    for (int round = 0; round < 3; round++) begin
+      cmt_delay = 1 + round;
+      run_random(2500);
+    end
+    flush_pct = 0;
+    dump_registers();
+    check(bin_issued > 300 && bin_beside_mul > 100 && bin_beside_elem > 50, $sformatf(
+          "%0d conversions, %0d beside array traffic, %0d beside an elementary operation",
+          bin_issued, bin_beside_mul, bin_beside_elem));
+    check(bin_flushed > 0, "a flush removed a conversion between issue and report");
+    check(elem_passes > 0 && elem_announced > 0 && late_grants > 0,
+          "passes, announced results and late grants among the conversions");
+    check(elem_pass_refused == 0 && elem_announce_late == 0,
+          "every pass and announced result granted at once");
+    $display("conversions %0d, beside array traffic %0d, beside an elementary operation %0d",
+             bin_issued, bin_beside_mul, bin_beside_elem);
+    $display("flushed conversions %0d, borrowed passes %0d, announced results %0d", bin_flushed,
+             elem_passes, elem_announced);
+    for (int wide = 0; wide < 2; wide++) begin
+      check(late_wait_worst[wide] <= LATE_WAIT_MAX[wide], $sformatf(
+            "a late decimal%0d result waited %0d cycles for its round slots, at most %0d expected",
+            wide != 0 ? 128 : 64, late_wait_worst[wide], LATE_WAIT_MAX[wide]));
+    end
+    $display("longest wait of a late result for its round slots: %0d (decimal64), %0d (decimal128)",
+             late_wait_worst[0], late_wait_worst[1]);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -3332,6 +3634,9 @@
       "lsq_reset": test_lsq_reset();
       "lsq_held": test_lsq_held();
       "cb_lookup": test_cb_lookup();
+      "bin_booking": test_bin_booking();
+      "bin_late": test_bin_late();
+      "bin_mix": test_bin_mix();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 

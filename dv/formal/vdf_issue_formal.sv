@@ -5,7 +5,8 @@ module vdf_issue_formal
     // issue to the last request of an elementary operation, above the decimal128 worst case in vdf_elem
     parameter int         UNIT_WAIT  = PIPE_BASE + 63,
     parameter int         PASS_MAX   = 3,
-    parameter int         HEAD_BOUND = UNIT_WAIT + RSV_HORIZON + 2
+    // the last request, the passes refused before it and the farthest late pair
+    parameter int         HEAD_BOUND = UNIT_WAIT + RSV_HORIZON + 3
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
@@ -482,13 +483,17 @@ module vdf_issue_formal
   localparam int SINCE_MAX = HORIZON + HEAD_BOUND;
   localparam int SINCE_W = $clog2(SINCE_MAX + 1);
   localparam int ARRIVE_TOP = PIPE_BASE + ADD_LAT_D128 + 1;
-  localparam int MUL_IN_TOP = PIPE_BASE + 2;
-  localparam int MUL_OUT_TOP = PIPE_BASE + MUL_LAT_D128 + 1;
   localparam int BORROW_OUT = 1 + MUL_LAT_D64;
+  localparam int BIN_IN_TOP = PIPE_BASE + BIN_PASS_FIRST + BIN_PASSES;
+  localparam int BIN_OUT_TOP = BIN_IN_TOP + MUL_LAT_D64;
+  localparam int MUL_IN_TOP = BIN_IN_TOP > PIPE_BASE + 2 ? BIN_IN_TOP : PIPE_BASE + 2;
+  localparam int MUL_OUT_TOP = BIN_OUT_TOP > PIPE_BASE + MUL_LAT_D128 + 1 ? BIN_OUT_TOP :
+      PIPE_BASE + MUL_LAT_D128 + 1;
   localparam int REFUSE_MAX = MUL_OUT_TOP - BORROW_OUT - 1;
   localparam int PASS_IN_TOP = PIPE_BASE + ELEM_PASS_FIRST + 1 + ELEM_PASS_SLOTS;
   localparam int PASS_OUT_TOP = PIPE_BASE + ELEM_PASS_FIRST + BORROW_OUT + ELEM_PASS_SLOTS;
   localparam int COUNT_MAX = HORIZON - RND_LAT_D64 - 1;
+  localparam int LATE_REACH = HORIZON - RND_LAT_D64;
 
   logic [SINCE_W-1:0] since_issue_r;
   logic [HORIZON-1:0] drained;
@@ -514,7 +519,7 @@ module vdf_issue_formal
 
   // every queued operation names a pipe, as an illegal one goes down the add pipe
   function automatic logic pipe_known(pipe_e pipe);
-    return pipe inside {PIPE_ADD, PIPE_MUL, PIPE_DIV, PIPE_ELEM, PIPE_CVT};
+    return pipe inside {PIPE_ADD, PIPE_MUL, PIPE_DIV, PIPE_ELEM, PIPE_CVT, PIPE_BIN};
   endfunction
 
   always_comb begin
@@ -596,6 +601,30 @@ module vdf_issue_formal
         int'(dut.u_reserve.elem_count_r) != int'(announce_left_r)) begin
       flight_legal = 1'b0;
     end
+
+    // counts of cycles without a request stop at the fairness bound
+    if (int'(div_wait_r) > UNIT_WAIT || int'(elem_wait_r) > UNIT_WAIT) begin
+      flight_legal = 1'b0;
+    end
+
+    // An announced result is requested at most ELEM_LEAD cycles later and asks for no pass
+    // meanwhile, so its count of cycles without a request still covers the last issue.
+    if (announce_left_r > 5'(ELEM_LEAD) || (elem_busy && announce_live &&
+        int'(elem_wait_r) + int'(refused_since_r) + 1 < int'(since_issue_r))) begin
+      flight_legal = 1'b0;
+    end
+
+    // A result that waits for a pair booked further out asked within UNIT_WAIT of the last issue,
+    // and the pair lay within LATE_REACH of its request.
+    if (dut.u_reserve.div_wait_r && div_hold_r &&
+        int'(since_issue_r) + int'(dut.u_reserve.div_count_r) > UNIT_WAIT + LATE_REACH) begin
+      flight_legal = 1'b0;
+    end
+    if (dut.u_reserve.elem_wait_r && elem_hold_r &&
+        int'(since_issue_r) + int'(dut.u_reserve.elem_count_r) >
+        int'(elem_wait_r) + int'(refused_since_r) + LATE_REACH) begin
+      flight_legal = 1'b0;
+    end
   end
 
   assign step_legal = (env_ok_r || env_wait_r == head_wait_r) &&
@@ -669,6 +698,7 @@ module vdf_issue_formal
       c_bid_issue : cover (alloc_valid && dut.bid_busy_r && dut.head_entry_r.bid_last == 2'd2);
       c_div_grant : cover (div_grant && elem_busy);
       c_late_stall : cover (dut.late_stall && head_valid && env_ok);
+      c_bin_beside_elem : cover (alloc_valid && dut.head_entry_r.pipe == PIPE_BIN && elem_busy);
 `ifdef ISSUE_HEAD_CHECK
       c_head_wait : cover (alloc_valid && head_wait_r > AGE_W'(ENV_WAIT + 2));
 `endif

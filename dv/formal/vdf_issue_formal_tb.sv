@@ -50,6 +50,8 @@ module vdf_issue_formal_tb;
   int                      late_grants = 0;
   int                      borrows = 0;
   int                      announcements = 0;
+  int                      conversions = 0;
+  int                      conversions_beside_elem = 0;
   int                      mem_accepted = 0;
   int                      same_cycle_loads = 0;
   int                      older_load_issues = 0;
@@ -287,6 +289,10 @@ module vdf_issue_formal_tb;
         older_load_issues++;
       end
       issued += int'(u_formal.alloc_valid);
+      if (u_formal.alloc_valid && u_formal.dut.head_entry_r.pipe == PIPE_BIN) begin
+        conversions++;
+        conversions_beside_elem += int'(u_formal.elem_busy);
+      end
       flushes += int'(flush_valid);
       late_grants += int'(u_formal.div_grant || u_formal.elem_grant);
       borrows += int'(u_formal.borrow_grant);
@@ -302,13 +308,16 @@ module vdf_issue_formal_tb;
         "vdf_issue_formal_tb: %0d accepted, %0d issued, %0d flushes, %0d late grants, %0d borrows",
         accepted, issued, flushes, late_grants, borrows);
     $display("vdf_issue_formal_tb: %0d announced elementary results", announcements);
+    $display("vdf_issue_formal_tb: %0d binary64 conversions, %0d beside an elementary operation",
+             conversions, conversions_beside_elem);
     $display("vdf_issue_formal_tb: %0d loads and stores, %0d operations beside an older load",
              mem_accepted, same_cycle_loads);
     $display("vdf_issue_formal_tb: %0d issues with older loads held", older_load_issues);
     $display("vdf_issue_formal_tb: longest head wait %0d, oldest issue %0d cycles after dispatch",
              max_head_wait, max_age);
     if (issued < CYCLES / 4 || flushes == 0 || late_grants == 0 || borrows == 0 ||
-        announcements == 0 || same_cycle_loads == 0 || older_load_issues < CYCLES / 20) begin
+        announcements == 0 || same_cycle_loads == 0 || older_load_issues < CYCLES / 20 ||
+        conversions < CYCLES / 200 || conversions_beside_elem == 0) begin
       $fatal(1, "vdf_issue_formal_tb: stimulus too thin");
     end
     $display("vdf_issue_formal_tb: PASS");
