@@ -1,5 +1,6 @@
 module vdf_unpack
   import vdf_pkg::*;
+  import vdf_unpack_pkg::*;
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -18,10 +19,16 @@ module vdf_unpack
     return op == OP_CVT_FROM_S64 || op == OP_CVT_FROM_U64;
   endfunction
 
+  // sources that the shared converter takes from the immediate
+  function automatic logic immediate_op(opcode_e op);
+    return integer_op(op) || op == OP_CVT_FROM_B64;
+  endfunction
+
   // stage 1
   logic s1_valid_r;
   ctl_t s1_ctl_r;
   logic s1_integer;
+  logic s1_b64;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
@@ -33,6 +40,7 @@ module vdf_unpack
   end
 
   assign s1_integer = integer_op(s1_ctl_r.op) && !s1_ctl_r.illegal;
+  assign s1_b64 = s1_ctl_r.op == OP_CVT_FROM_B64 && !s1_ctl_r.illegal;
 
   // operand lanes
   // the raw operand of lane c is not passed on
@@ -44,18 +52,20 @@ module vdf_unpack
 
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_lane
     vdf_unpack_lane u_lane (
-        .i_clk     (i_clk),
-        .i_valid   (i_valid),
-        .i_opnd    (i_opnd[k]),
-        .i_load    (s1_valid_r),
-        .i_d128    (s1_ctl_r.src_d128),
-        .i_bid     (s1_ctl_r.src_bid),
-        .i_int     (k == 0 && s1_integer),
-        .i_int_sign(s1_ctl_r.op == OP_CVT_FROM_S64 && s1_ctl_r.imm[INT_W-1]),
-        .i_int_zero(s1_ctl_r.imm == '0),
-        .o_raw     (s1_opnd[k]),
-        .o_wide    (wide[k]),
-        .o_dec     (lane_dec[k])
+        .i_clk      (i_clk),
+        .i_valid    (i_valid),
+        .i_opnd     (i_opnd[k]),
+        .i_load     (s1_valid_r),
+        .i_d128     (s1_ctl_r.src_d128),
+        .i_bid      (s1_ctl_r.src_bid),
+        .i_int      (k == 0 && s1_integer),
+        .i_int_sign (s1_ctl_r.op == OP_CVT_FROM_S64 && s1_ctl_r.imm[INT_W-1]),
+        .i_int_zero (s1_ctl_r.imm == '0),
+        .i_b64      (k == 0 && s1_b64),
+        .i_b64_image(s1_ctl_r.imm),
+        .o_raw      (s1_opnd[k]),
+        .o_wide     (wide[k]),
+        .o_dec      (lane_dec[k])
     );
   end
 
@@ -112,29 +122,24 @@ module vdf_unpack
   assign o_upk.raw_b = out_raw_b_r;
 
 `ifndef SYNTHESIS
-  function automatic logic bcd_valid(coef_t coef);
-    for (int d = 0; d < DIGITS; d++) begin
-      if (coef[4*d+:4] > 4'd9) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  logic                 in_integer;
+  logic                 in_immediate;
   logic [  NUM_SRC-1:0] in_reads;
   logic [  NUM_SRC-1:0] s1_reads;
   logic [  NUM_SRC-1:0] s1_from_held;
   logic                 converted_r;
   logic [BID_SEL_W-1:0] converted_sel_r;
   logic [  NUM_SRC-1:0] held_fresh_r;
-  logic                 out_integer;
+  logic                 out_immediate;
+  logic                 out_b64;
   logic [  NUM_SRC-1:0] out_reads;
 
   always_comb begin
-    in_integer  = integer_op(i_ctl.op) && !i_ctl.illegal;
-    in_reads    = i_ctl.illegal ? '0 : op_sources(i_ctl.op);
-    s1_reads    = s1_ctl_r.illegal ? '0 : op_sources(s1_ctl_r.op);
-    out_integer = integer_op(out_ctl_r.op) && !out_ctl_r.illegal;
-    out_reads   = out_ctl_r.illegal ? '0 : op_sources(out_ctl_r.op);
+    in_immediate  = immediate_op(i_ctl.op) && !i_ctl.illegal;
+    in_reads      = i_ctl.illegal ? '0 : op_sources(i_ctl.op);
+    s1_reads      = s1_ctl_r.illegal ? '0 : op_sources(s1_ctl_r.op);
+    out_immediate = immediate_op(out_ctl_r.op) && !out_ctl_r.illegal;
+    out_b64       = out_ctl_r.op == OP_CVT_FROM_B64 && !out_ctl_r.illegal;
+    out_reads     = out_ctl_r.illegal ? '0 : op_sources(out_ctl_r.op);
     for (int k = 0; k < NUM_SRC; k++) begin
       s1_from_held[k] = s1_ctl_r.src_d128 && s1_ctl_r.src_bid && !s1_integer && s1_reads[k]
           && !(converted_r && converted_sel_r == BID_SEL_W'(k));
@@ -159,7 +164,7 @@ module vdf_unpack
 
   a_integer_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && in_integer |-> i_bid_en && i_bid_sel == '0);
+    i_valid && in_immediate |-> i_bid_en && i_bid_sel == '0);
 
   a_last_source_converts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -177,14 +182,18 @@ module vdf_unpack
   for (genvar k = 0; k < NUM_SRC; k++) begin : g_check
     a_digits_bcd :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && (out_reads[k] || (k == 0 && out_integer)) |-> bcd_valid(
-        out_dec[k].coef
+      o_valid && (out_reads[k] || (k == 0 && out_immediate)) |-> bcd_valid(
+        bcd_wide_t'(out_dec[k].coef), DIGITS
     ));
   end
 
+  a_binary64_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && out_b64 |-> out_dec[0].coef[COEF_W-1:4*SHIFTED_DIGITS] == '0);
+
   a_decimal64_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !out_ctl_r.src_d128 && !out_integer && out_reads[0]
+    o_valid && !out_ctl_r.src_d128 && !out_immediate && out_reads[0]
     |-> out_dec[0].coef[COEF_W-1:4*DIGITS_D64] == '0);
 
   a_reset_idle :

@@ -1,5 +1,6 @@
 module vdf_unpack_convert
   import vdf_pkg::*;
+  import vdf_unpack_pkg::*;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -19,13 +20,47 @@ module vdf_unpack_convert
     else return low;
   endfunction
 
+  // binary64 significand at the fine shift
+  logic     [ B64_EXP_W-1:0] b64_biased;
+  logic     [B64_FRAC_W-1:0] b64_trailing;
+  logic                      subnormal;
+  logic     [    FINE_W-1:0] fine_index;
+  logic     [  SCALED_W-1:0] scaled;
+  logic                      fine_wrap;
+  logic                      b64_special;
+  shifted_t                  shifted;
+
+  // A subnormal reads its exponent as one. Bit 0 of the shift goes last and the hidden bit is
+  // cleared after the shift, where a subnormal always leaves it, so that the zero-exponent
+  // detect runs beside the shift stages.
+  always_comb begin
+    b64_biased = i_imm[B64_FRAC_W+:B64_EXP_W];
+    b64_trailing = i_imm[B64_FRAC_W-1:0];
+    subnormal = b64_biased == '0;
+    fine_index = {b64_biased[FINE_W-1:1], b64_biased[0] || subnormal};
+    b64_special = &b64_biased;
+
+    scaled = SCALED_W'({1'b1, b64_trailing}) << FINE_OFFSET;
+    for (int s = FINE_W - 1; s >= 0; s--) begin
+      if (fine_index[s]) scaled = scaled << (2 ** s);
+    end
+    if (subnormal) scaled[B64_FRAC_W+FINE_OFFSET+1] = 1'b0;
+    fine_wrap = fine_index >= FINE_W'(FINE_WRAP);
+
+    if (b64_special) shifted = SHIFTED_W'(b64_trailing[B64_QUIET_BIT-1:0]);
+    else if (fine_wrap) shifted = SHIFTED_W'(scaled >> FINE_STEP);
+    else shifted = SHIFTED_W'(scaled);
+  end
+
   // source select
-  logic [  COMBINATION_W-1:0] combination;
-  logic [BID_COEF_W_D128-1:0] low;
-  logic                       integer_op;
-  logic                       negative;
-  int_t                       integer_bits;
-  logic [BID_COEF_W_D128-1:0] binary;
+  logic     [  COMBINATION_W-1:0] combination;
+  logic     [BID_COEF_W_D128-1:0] low;
+  logic                           integer_op;
+  logic                           immediate_op;
+  logic                           negative;
+  int_t                           integer_bits;
+  shifted_t                       immediate_bits;
+  logic     [BID_COEF_W_D128-1:0] binary;
 
   always_comb begin
     case (i_bid_sel)
@@ -46,13 +81,16 @@ module vdf_unpack_convert
       end
     endcase
     integer_op = i_op == OP_CVT_FROM_S64 || i_op == OP_CVT_FROM_U64;
+    immediate_op = integer_op || i_op == OP_CVT_FROM_B64;
     negative = i_op == OP_CVT_FROM_S64 && i_imm[INT_W-1];
 
     // A negative integer is converted as its complement with one added in the units column,
     // which keeps a 64-bit negate off the converter input.
     integer_bits = negative ? ~i_imm : i_imm;
-    if (integer_op) begin
-      binary = BID_COEF_W_D128'(integer_bits);
+    if (integer_op) immediate_bits = SHIFTED_W'(integer_bits);
+    else immediate_bits = shifted;
+    if (immediate_op) begin
+      binary = BID_COEF_W_D128'(immediate_bits);
     end else begin
       binary = bid128_binary(combination, low);
     end

@@ -1,5 +1,6 @@
 module vdf_unpack_lane
   import vdf_pkg::*;
+  import vdf_unpack_pkg::*;
 (
     input  logic  i_clk,
     input  logic  i_valid,
@@ -10,6 +11,8 @@ module vdf_unpack_lane
     input  logic  i_int,
     input  logic  i_int_sign,
     input  logic  i_int_zero,
+    input  logic  i_b64,
+    input  int_t  i_b64_image,
     output data_t o_raw,
     output logic  o_wide,
     output dec_t  o_dec
@@ -139,6 +142,17 @@ module vdf_unpack_lane
     end
   end
 
+  // binary64 source
+  logic [ B64_EXP_W-1:0] b64_biased;
+  logic [B64_FRAC_W-1:0] b64_trailing;
+  exp_t                  b64_exp;
+
+  always_comb begin
+    b64_biased = i_b64_image[B64_FRAC_W+:B64_EXP_W];
+    b64_trailing = i_b64_image[B64_FRAC_W-1:0];
+    b64_exp = EXP_W'(b64_biased == '0 ? B64_EXP_W'(1) : b64_biased) - EXP_W'(B64_BIAS + B64_FRAC_W);
+  end
+
   // operand classification
   logic [BIASED_EXP_W_D128-1:0] biased;
   dec_t                         decoded;
@@ -154,6 +168,21 @@ module vdf_unpack_lane
       decoded.cls = i_int_zero ? CLS_ZERO : CLS_FINITE;
       decoded.noncanon = 1'b0;
       o_wide = 1'b1;
+    end else if (i_b64) begin
+      decoded.sign = i_b64_image[B64_W-1];
+      decoded.noncanon = 1'b0;
+      if (b64_biased == '1 && b64_trailing == '0) begin
+        decoded.cls = CLS_INF;
+      end else if (b64_biased == '1) begin
+        decoded.cls = b64_trailing[B64_QUIET_BIT] ? CLS_QNAN : CLS_SNAN;
+        o_wide = 1'b1;
+      end else if (b64_biased == '0 && b64_trailing == '0) begin
+        decoded.cls = CLS_ZERO;
+      end else begin
+        decoded.cls = CLS_FINITE;
+        decoded.exp = b64_exp & ~exp_t'(FINE_STEP - 1);
+        o_wide = 1'b1;
+      end
     end else if (special && !combination[0]) begin
       decoded.cls = CLS_INF;
       decoded.noncanon = inf_extra_bits;

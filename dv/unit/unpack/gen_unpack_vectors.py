@@ -4,12 +4,18 @@
 Expected operands come from the decoder below, written from IEEE 754-2008 section 3.5.2, with
 every value held as a decimal.Decimal. DPD declets are decoded by inverting the encoding table,
 and an image is non-canonical exactly when the canonical encoding of its value differs from it.
+A binary64 source is read through Python's own float and exact fractions, and its expected operand
+is the integer coefficient of the value at an exponent that is a multiple of 32, below its quantum
+(microarchitecture manual, section vdf_unpack).
 """
 
 import argparse
+import math
 import os
 import random
+import struct
 from decimal import Decimal
+from fractions import Fraction
 
 CLS_ZERO, CLS_FINITE, CLS_INF, CLS_QNAN, CLS_SNAN = range(5)
 UNPACK_LAT = 2
@@ -38,15 +44,18 @@ OP = dict(ADD=0x00, SUB=0x01, MUL=0x02, FMA=0x03, DIV=0x04, SQRT=0x05, REM=0x06,
           CVT_D64DPD=0x20, CVT_D64BID=0x21, CVT_D128DPD=0x22, CVT_D128BID=0x23,
           CVT_FROM_S64=0x24, CVT_FROM_U64=0x25, CVT_TO_S64=0x26, CVT_TO_U64=0x27,
           CVT_FROM_PACKED=0x28, CVT_TO_PACKED_LO=0x29, CVT_TO_PACKED_HI=0x2a,
-          SR_READ=0x30, SR_WRITE=0x31)
+          CVT_FROM_B64=0x2c, CVT_TO_B64=0x2d, SR_READ=0x30, SR_WRITE=0x31)
 INTEGER_OPS = (OP["CVT_FROM_S64"], OP["CVT_FROM_U64"])
+IMMEDIATE_OPS = INTEGER_OPS + (OP["CVT_FROM_B64"],)
+BINARY_OPS = (OP["CVT_FROM_B64"], OP["CVT_TO_B64"])
+COARSE_STEP = 32
 RMODES = (0, 1, 2, 3, 4, 7)
 
 
 def sources(op):
     """Register sources of an operation, from the interface manual's operation table."""
     two = ("ADD", "SUB", "MUL", "DIV", "REM", "CMPQ", "CMPS", "MIN", "MAX", "QUANT", "CVT_FROM_PACKED")
-    none = ("SR_READ", "SR_WRITE", "CVT_FROM_S64", "CVT_FROM_U64")
+    none = ("SR_READ", "SR_WRITE", "CVT_FROM_S64", "CVT_FROM_U64", "CVT_FROM_B64")
     if op in (OP[name] for name in two):
         return [0, 1]
     if op == OP["FMA"]:
@@ -213,6 +222,32 @@ def decode_lane(image, fmt, bid):
 def integer_lane(op, imm):
     value = imm - (1 << 64) if op == OP["CVT_FROM_S64"] and imm >> 63 else imm
     return expected_lane(Decimal(value), True)
+
+
+def binary64_lane(imm):
+    """Sign, class, exponent, BCD coefficient and non-canonical flag of a binary64 image."""
+    x = struct.unpack("<d", imm.to_bytes(8, "little"))[0]
+    sign = imm >> 63
+    if math.isinf(x):
+        return (sign, CLS_INF, 0, 0, 0)
+    if math.isnan(x):
+        # the quiet bit and the payload are fields of the image, not of the value
+        quiet = (imm >> 51) & 1
+        return (sign, CLS_QNAN if quiet else CLS_SNAN, 0, int(str(imm & ((1 << 51) - 1)), 16), 0)
+    if x == 0:
+        return (sign, CLS_ZERO, 0, 0, 0)
+    # quantum exponent: 52 below the leading bit, but never below the subnormal quantum
+    leading = math.frexp(x)[1] - 1
+    quantum = max(leading - 52, -1074)
+    exponent = COARSE_STEP * math.floor(quantum / COARSE_STEP)
+    coefficient = Fraction(abs(x)) / Fraction(2) ** exponent
+    assert coefficient.denominator == 1 and coefficient < 2 ** 84, (hex(imm), coefficient)
+    assert Fraction(abs(x)) == coefficient * Fraction(2) ** exponent
+    return (sign, CLS_FINITE, exponent, int(str(coefficient.numerator), 16), 0)
+
+
+def immediate_lane(op, imm):
+    return binary64_lane(imm) if op == OP["CVT_FROM_B64"] else integer_lane(op, imm)
 
 
 def self_check(rng):
@@ -387,8 +422,10 @@ class Writer:
         if imm is None:
             imm = rng.getrandbits(64)
         images = list(images) + [rng.getrandbits(128) for _ in range(3 - len(images))]
+        # the binary64 conversions have no decimal128 side, so issue marks them illegal
+        illegal = illegal or (op in BINARY_OPS and d128)
         used = [] if illegal else sources(op)
-        integer = op in INTEGER_OPS and not illegal
+        integer = op in IMMEDIATE_OPS and not illegal
         if integer:
             order = [0]
         elif d128 and bid and used:
@@ -409,7 +446,7 @@ class Writer:
             if not check:
                 lanes.append(None)
             elif integer and k == 0:
-                lanes.append(integer_lane(op, imm))
+                lanes.append(immediate_lane(op, imm))
             else:
                 lanes.append(decode_lane(images[k], fmt, bid))
         record = dict(start=self.cycle, valid=self.cycle + max(len(order), 1) - 1, tag=self.tag,
@@ -510,6 +547,24 @@ def main():
         for op in INTEGER_OPS:
             fmt, bid = rng.choice(formats)
             writer.operation(fmt, bid, [], op=op, imm=imm)
+
+    # binary64 sources: edges, every biased exponent, and random images
+    b64_formats = [(D64, False), (D64, True)]
+    b64_edges = [0, 1 << 63, 1, 0x000fffffffffffff, 0x0010000000000000, 0x001fffffffffffff,
+                 0x3fe0000000000000, 0x3ff0000000000000, 0x4450000000000000, 0x4415af1d78b58c40,
+                 0x7fefffffffffffff, 0x7ff0000000000000, 0xfff0000000000000, 0x7ff8000000000000,
+                 0x7fffffffffffffff, 0x7ff0000000000001, 0xfff7ffffffffffff, 0x7ff8000000000000 | 10 ** 15,
+                 0x7ff0000000000000 | (10 ** 15 - 1)]
+    b64_images = list(b64_edges)
+    for biased in range(2048):
+        for trailing in (0, (1 << 52) - 1, rng.getrandbits(52)):
+            b64_images.append((rng.getrandbits(1) << 63) | (biased << 52) | trailing)
+    b64_images += [rng.getrandbits(64) for _ in range(2000)]
+    for imm in b64_images:
+        fmt, bid = rng.choice(b64_formats)
+        writer.operation(fmt, bid, [], op=OP["CVT_FROM_B64"], imm=imm)
+        if rng.random() < 0.1:
+            writer.idle(rng.randint(1, 2))
 
     # illegal operations pass their control through
     for count in range(100):
