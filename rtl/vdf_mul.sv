@@ -12,10 +12,13 @@ module vdf_mul
     /* verilator lint_off UNUSEDSIGNAL */
     input  upk_t  i_upk,
     /* verilator lint_on UNUSEDSIGNAL */
-    // borrowed pass
+    // borrowed passes of vdf_elem and vdf_bin, one product bus
     input  logic  i_pass_valid,
     input  pass_t i_pass,
+    input  logic  i_bin_pass_valid,
+    input  pass_t i_bin_pass,
     output logic  o_pass_valid,
+    output logic  o_bin_pass_valid,
     output prod_t o_pass_prod,
 
     output logic o_valid,
@@ -213,6 +216,15 @@ module vdf_mul
     end
   end
 
+  // borrowed pass select
+  logic  borrowed_valid;
+  pass_t borrowed;
+
+  always_comb begin
+    borrowed_valid = i_pass_valid || i_bin_pass_valid;
+    borrowed = i_bin_pass_valid ? i_bin_pass : i_pass;
+  end
+
   // array input
   logic       array_valid;
   pass_kind_e array_kind;
@@ -232,13 +244,15 @@ module vdf_mul
       array_op    = hold_op_r;
       array_a     = hold_a_r;
       array_b     = hold_b_r;
-    end else if (i_pass_valid) begin
-      array_valid  = 1'b1;
-      array_kind   = PASS_BORROWED;
-      array_op     = '0;
-      array_op.tag = i_pass.tag;
-      array_a      = i_pass.a;
-      array_b      = i_pass.b;
+    end else if (borrowed_valid) begin
+      // the kind of a borrowed pass names its owner
+      array_valid   = 1'b1;
+      array_kind    = PASS_BORROWED;
+      array_op      = '0;
+      array_op.tag  = borrowed.tag;
+      array_op.kind = i_bin_pass_valid ? KIND_BIN : KIND_NONE;
+      array_a       = borrowed.a;
+      array_b       = borrowed.b;
     end
   end
 
@@ -276,21 +290,33 @@ module vdf_mul
       .o_rnd        (o_rnd)
   );
 
-  // borrowed product delay
-  logic  pass_valid_r[PASS_DELAY];
-  tag_t  pass_tag_r  [PASS_DELAY];
-  prod_t pass_prod_r [PASS_DELAY];
+  // borrowed product delay, one valid per owner
+  logic  pass_valid_r    [PASS_DELAY];
+  logic  bin_pass_valid_r[PASS_DELAY];
+  tag_t  pass_tag_r      [PASS_DELAY];
+  prod_t pass_prod_r     [PASS_DELAY];
+  logic  borrowed_out;
+
+  assign borrowed_out = prod_valid && prod_kind == PASS_BORROWED && !flushed(
+      i_flush_valid, i_flush_tag, prod_op.tag
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < PASS_DELAY; i++) pass_valid_r[i] <= 1'b0;
+      for (int i = 0; i < PASS_DELAY; i++) begin
+        pass_valid_r[i] <= 1'b0;
+        bin_pass_valid_r[i] <= 1'b0;
+      end
     end else begin
-      pass_valid_r[0] <= prod_valid && prod_kind == PASS_BORROWED && !flushed(
-          i_flush_valid, i_flush_tag, prod_op.tag
-      );
+      pass_valid_r[0] <= borrowed_out && prod_op.kind != KIND_BIN;
+      bin_pass_valid_r[0] <= borrowed_out && prod_op.kind == KIND_BIN;
       for (int i = 1; i < PASS_DELAY; i++) begin
-        pass_valid_r[i] <= pass_valid_r[i-1] &&
-            !flushed(i_flush_valid, i_flush_tag, pass_tag_r[i-1]);
+        pass_valid_r[i] <= pass_valid_r[i-1] && !flushed(
+            i_flush_valid, i_flush_tag, pass_tag_r[i-1]
+        );
+        bin_pass_valid_r[i] <= bin_pass_valid_r[i-1] && !flushed(
+            i_flush_valid, i_flush_tag, pass_tag_r[i-1]
+        );
       end
     end
   end
@@ -305,23 +331,34 @@ module vdf_mul
   end
 
   assign o_pass_valid = pass_valid_r[PASS_DELAY-1];
-  assign o_pass_prod  = pass_prod_r[PASS_DELAY-1];
+  assign o_bin_pass_valid = bin_pass_valid_r[PASS_DELAY-1];
+  assign o_pass_prod = pass_prod_r[PASS_DELAY-1];
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_pass_valid));
+  // one array input per cycle
+  a_pass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pass_valid && i_bin_pass_valid));
+
+  a_pass_no_multiply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_valid && (i_pass_valid || i_bin_pass_valid)));
 
   // decimal128 second cycle free
+  a_second_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_valid_r |-> !i_valid && !i_pass_valid);
+      hold_valid_r |-> !i_valid && !i_pass_valid && !i_bin_pass_valid);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !ctl.illegal && op_pipe(
       ctl.op
   ) == PIPE_MUL);
 
   // one result per cycle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_pass_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_valid && (o_pass_valid || o_bin_pass_valid)));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_pass_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_valid, o_pass_valid, o_bin_pass_valid}
+  ));
 
   // borrowed product is 51 digits
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -90,7 +90,8 @@ def expected_record(op, d128, rmode, a, b, c):
     return CLS_FINITE, sign, 0, pref, magnitude, exp, more
 
 
-# directives: M operation, P borrowed pass, G idle cycles, F flush with the next line
+# directives: M operation, P and B borrowed passes of vdf_elem and vdf_bin, G idle cycles, F flush
+# with the next line
 # A finite M result is digits * 10^exp with trailing zeros removed. When the value has more than
 # CHECK_DIGITS digits, only the leading ones are kept and more is set, because the cut digits are
 # never all zero.
@@ -102,8 +103,8 @@ def m_line(op, d128, bid, rmode, a, b, c):
     )
 
 
-def p_line(a, b):
-    return f"P {bcd(a, 34)} {bcd(b, 17)} {bcd(a * b, 51)}"
+def p_line(a, b, owner="P"):
+    return f"{owner} {bcd(a, 34)} {bcd(b, 17)} {bcd(a * b, 51)}"
 
 
 class Generator:
@@ -268,13 +269,14 @@ class Generator:
         lines.append(p_line(10**34 - 1, 10**17 - 1))
         for pos in range(34):
             for digit in range(10):
-                lines.append(p_line(digit * 10**pos + rng.randrange(10**pos), rng.randrange(10**17)))
+                owner = "PB"[digit % 2]
+                lines.append(p_line(digit * 10**pos + rng.randrange(10**pos), rng.randrange(10**17), owner))
         for pos in range(17):
             for digit in range(1, 10):
                 lines.append(p_line(10**34 - 1, digit * 10**pos))
         for digit_a in range(10):
             for digit_b in range(10):
-                lines.append(p_line(int(str(digit_a) * 34), int(str(digit_b) * 17)))
+                lines.append(p_line(int(str(digit_a) * 34), int(str(digit_b) * 17), "PB"[digit_b % 2]))
         return lines
 
     def directed_wide(self):
@@ -333,8 +335,9 @@ def main():
     lines += gen.directed_wide()
     lines.append("G 12")
     randoms = [gen.random_op() for _ in range(args.random)]
-    passes = [p_line(rng.randrange(10 ** rng.randint(1, 34)), rng.randrange(10 ** rng.randint(1, 17)))
-              for _ in range(args.random // 4)]
+    passes = [p_line(rng.randrange(10 ** rng.randint(1, 34)), rng.randrange(10 ** rng.randint(1, 17)),
+                     "PB"[index % 2])
+              for index in range(args.random // 4)]
     lines += interleave(rng, [randoms, passes])
     lines.append("G 12")
     with open(args.out, "w") as out:

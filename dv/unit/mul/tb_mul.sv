@@ -9,6 +9,7 @@ module tb_mul;
 
   typedef struct {
     logic is_pass;
+    logic bin_pass;
     int line;
     tag_t tag;
     prod_t prod;
@@ -30,24 +31,30 @@ module tb_mul;
   upk_t  upk;
   logic  pass_valid;
   pass_t pass;
+  logic  bin_pass_valid;
+  pass_t bin_pass;
   logic  out_pass_valid;
+  logic  out_bin_pass_valid;
   prod_t out_pass_prod;
   logic  out_valid;
   rnd_t  out_rnd;
 
   vdf_mul u_mul (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_flush_valid(flush_valid),
-      .i_flush_tag  (flush_tag),
-      .i_valid      (in_valid),
-      .i_upk        (upk),
-      .i_pass_valid (pass_valid),
-      .i_pass       (pass),
-      .o_pass_valid (out_pass_valid),
-      .o_pass_prod  (out_pass_prod),
-      .o_valid      (out_valid),
-      .o_rnd        (out_rnd)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_flush_valid   (flush_valid),
+      .i_flush_tag     (flush_tag),
+      .i_valid         (in_valid),
+      .i_upk           (upk),
+      .i_pass_valid    (pass_valid),
+      .i_pass          (pass),
+      .i_bin_pass_valid(bin_pass_valid),
+      .i_bin_pass      (bin_pass),
+      .o_pass_valid    (out_pass_valid),
+      .o_bin_pass_valid(out_bin_pass_valid),
+      .o_pass_prod     (out_pass_prod),
+      .o_valid         (out_valid),
+      .o_rnd           (out_rnd)
   );
 
   initial clk = 1'b0;
@@ -71,6 +78,7 @@ module tb_mul;
   int      sticky_records;
   int      exact_records;
   int      products;
+  int      bin_products;
   int      removed;
   int      wide_pairs;
   int      passes_after_wide;
@@ -177,16 +185,19 @@ module tb_mul;
       entry = expected[cycle];
       expected.delete(cycle);
       if (entry.is_pass) begin
-        if (out_pass_valid !== 1'b1 || out_valid !== 1'b0) begin
-          fail($sformatf("line %0d: no product", entry.line));
+        if (out_pass_valid !== !entry.bin_pass || out_bin_pass_valid !== entry.bin_pass ||
+            out_valid !== 1'b0) begin
+          fail($sformatf("line %0d: no product, or the valid of the other owner", entry.line));
         end else if (out_pass_prod !== entry.prod) begin
           fail($sformatf("line %0d: product %h", entry.line, out_pass_prod));
           $display("tb_mul:   expected %h", entry.prod);
         end else begin
           passed++;
           products++;
+          if (entry.bin_pass) bin_products++;
         end
-      end else if (out_valid !== 1'b1 || out_pass_valid !== 1'b0) begin
+      end else if (out_valid !== 1'b1 || out_pass_valid !== 1'b0 ||
+                   out_bin_pass_valid !== 1'b0) begin
         fail($sformatf("line %0d: no record", entry.line));
       end else begin
         error = record_error(out_rnd, entry);
@@ -203,7 +214,7 @@ module tb_mul;
           else exact_records++;
         end
       end
-    end else if (out_valid !== 1'b0 || out_pass_valid !== 1'b0) begin
+    end else if (out_valid !== 1'b0 || out_pass_valid !== 1'b0 || out_bin_pass_valid !== 1'b0) begin
       fail("unexpected result");
     end else if (dropped.exists(cycle)) begin
       passed++;
@@ -227,6 +238,8 @@ module tb_mul;
     upk = '0;
     pass_valid = 1'b0;
     pass = '0;
+    bin_pass_valid = 1'b0;
+    bin_pass = '0;
   endtask
 
   function automatic dec_t operand(int sign, int cls, int exponent, coef_t coef);
@@ -298,6 +311,7 @@ module tb_mul;
     in_valid = 1'b1;
     entry = '{
         is_pass: 1'b0,
+        bin_pass: 1'b0,
         line: next_line + 1,
         tag: next_tag,
         prod: '0,
@@ -329,7 +343,9 @@ module tb_mul;
     prod_t product;
     int exit_cycle;
     expect_t entry;
-    if ($sscanf(line, "P %h %h %h", a, b, product) != 3) begin
+    logic from_bin;
+    from_bin = line.getc(0) == "B";
+    if ($sscanf(line.substr(1, line.len() - 1), "%h %h %h", a, b, product) != 3) begin
       fail($sformatf("line %0d does not parse", next_line + 1));
       next_line++;
       return;
@@ -337,12 +353,25 @@ module tb_mul;
     exit_cycle = cycle + MUL_LAT_D64;
     if (slot_taken(exit_cycle)) return;
     if (cycle == last_wide_cycle + 3) passes_after_wide++;
-    pass_valid = 1'b1;
-    pass.tag = next_tag;
-    pass.a = a;
-    pass.b = b;
+    if (from_bin) begin
+      bin_pass_valid = 1'b1;
+      bin_pass.tag = next_tag;
+      bin_pass.a = a;
+      bin_pass.b = b;
+      // the other input carries a stale pass, which the select must ignore
+      pass.a = ~a;
+      pass.b = ~b;
+    end else begin
+      pass_valid = 1'b1;
+      pass.tag = next_tag;
+      pass.a = a;
+      pass.b = b;
+      bin_pass.a = ~a;
+      bin_pass.b = ~b;
+    end
     entry = '{
         is_pass: 1'b1,
+        bin_pass: from_bin,
         line: next_line + 1,
         tag: next_tag,
         prod: product,
@@ -397,7 +426,7 @@ module tb_mul;
       if (flush_valid && tag_older(flush_tag, last_wide_tag)) second_pass_flushes++;
     end else if (line.len() > 0 && line.getc(0) == "M") begin
       try_operation(line);
-    end else if (line.len() > 0 && line.getc(0) == "P") begin
+    end else if (line.len() > 0 && (line.getc(0) == "P" || line.getc(0) == "B")) begin
       try_pass(line);
     end
     if (flush_valid) drop_younger(flush_tag);
@@ -415,6 +444,7 @@ module tb_mul;
     sticky_records = 0;
     exact_records = 0;
     products = 0;
+    bin_products = 0;
     removed = 0;
     wide_pairs = 0;
     passes_after_wide = 0;
@@ -426,8 +456,11 @@ module tb_mul;
     rst_n = 1'b0;
     repeat (4) begin
       @(negedge clk);
-      if (out_valid !== 1'b0 || out_pass_valid !== 1'b0) fail("valid during reset");
-      else passed++;
+      if (out_valid !== 1'b0 || out_pass_valid !== 1'b0 || out_bin_pass_valid !== 1'b0) begin
+        fail("valid during reset");
+      end else begin
+        passed++;
+      end
     end
     while (cycle < TIMEOUT_CYCLES) begin
       @(negedge clk);
@@ -439,8 +472,8 @@ module tb_mul;
     if (cycle >= TIMEOUT_CYCLES) fail("time-out");
     if (next_line < lines.size()) fail($sformatf("%0d lines not run", lines.size() - next_line));
     if (passed == 0) fail("nothing ran");
-    $display("tb_mul: %0d exact and %0d sticky records, %0d products, %0d results flushed",
-             exact_records, sticky_records, products, removed);
+    $display("tb_mul: %0d exact and %0d sticky records, %0d products (%0d of vdf_bin), %0d flushed",
+             exact_records, sticky_records, products, bin_products, removed);
     $display("tb_mul: %0d decimal128 pairs two cycles apart, %0d passes one cycle behind one",
              wide_pairs, passes_after_wide);
     $display("tb_mul: %0d flushes in the second cycle of a decimal128 operation",
