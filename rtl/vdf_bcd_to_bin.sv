@@ -138,11 +138,6 @@ module vdf_bcd_to_bin
     return sum;
   endfunction
 
-  function automatic logic bcd_valid(bcd_t value);
-    for (int d = 0; d < DIGITS; d++) if (value[4*d+:4] > 4'd9) return 1'b0;
-    return 1'b1;
-  endfunction
-
   logic [BIN_W-1:0] magnitude;
   logic [BIN_W-1:0] expected;
 
@@ -150,7 +145,9 @@ module vdf_bcd_to_bin
   assign expected  = i_negate ? -magnitude : magnitude;
 
   a_digits_bcd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> bcd_valid(i_bcd));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> bcd_valid(
+      bcd_wide_t'(i_bcd), DIGITS
+  ));
 
   a_binary_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> o_bin == $past(expected));

@@ -14,6 +14,7 @@ module vdf_round
 );
 
   localparam bexp_t BIAS_B64 = bexp_t'(BIAS_D64);
+  localparam bexp_t BIAS_BINARY = bexp_t'(B64_BIAS);
   localparam bexp_t BIAS_B128 = bexp_t'(BIAS_D128);
   localparam bexp_t EMAX_B64 = bexp_t'(QMAX_D64 + BIAS_D64);
   localparam bexp_t EMAX_B128 = bexp_t'(QMAX_D128 + BIAS_D128);
@@ -68,6 +69,7 @@ module vdf_round
   logic                           is_inf;
   logic                           is_finite;
   logic                           is_zero_cls;
+  logic                           is_binary;
   rcoef_t                         coef_in;
   logic                           sticky_in;
   logic       [DIGIT_COUNT_W-1:0] precision;
@@ -82,6 +84,7 @@ module vdf_round
   assign is_inf      = i_rnd.cls == CLS_INF;
   assign is_finite   = !is_nan && !is_inf;
   assign is_zero_cls = i_rnd.cls == CLS_ZERO;
+  assign is_binary   = i_rnd.kind == KIND_BIN;
   assign coef_in     = is_zero_cls ? '0 : i_rnd.coef;
   assign sticky_in   = i_rnd.sticky && !is_zero_cls;
   assign precision   = i_rnd.d128 ? DIGIT_COUNT_W'(DIGITS) : DIGIT_COUNT_W'(DIGITS_D64);
@@ -254,10 +257,14 @@ module vdf_round
     align_nxt.tiny = is_finite && nonzero && !i_rnd.fixed_exp && low_shift < qmin_away;
     align_nxt.invalid = is_finite && i_rnd.fixed_exp &&
                         (pref_out || (nonzero && low_shift > pref_away));
-    align_nxt.bexp = result_biased;
+    align_nxt.bexp = is_binary ? exp_in + BIAS_BINARY : result_biased;
     align_nxt.int_unsigned = i_rnd.int_unsigned;
     align_nxt.packed_high = i_rnd.packed_high;
-    if (is_nan) begin
+    if (is_binary) begin
+      align_nxt.kept        = is_inf ? '0 : coef_in[DIGITS*4-1:0];
+      align_nxt.round_digit = '0;
+      align_nxt.sticky      = sticky_in;
+    end else if (is_nan) begin
       align_nxt.kept        = payload;
       align_nxt.round_digit = '0;
       align_nxt.sticky      = 1'b0;
@@ -283,6 +290,7 @@ module vdf_round
 
   // rounding direction
   logic   wide;
+  logic   binary;
   logic   finite;
   digit_t round_digit;
   logic   dropped;
@@ -290,6 +298,7 @@ module vdf_round
   logic   increment;
 
   assign wide        = align_r.ctl.d128;
+  assign binary      = align_r.ctl.kind == KIND_BIN;
   assign finite      = !align_r.nan && !align_r.infinite;
   assign round_digit = align_r.round_digit;
   assign dropped     = round_digit != 4'd0 || align_r.sticky;
@@ -305,7 +314,7 @@ module vdf_round
     endcase
   end
 
-  assign increment = round_up && finite;
+  assign increment = round_up && finite && !binary;
 
   // coefficient increment
   logic [DIGITS:0] carry;
@@ -464,6 +473,8 @@ module vdf_round
   end
 
   // BID encoding
+  logic enc_load_dec;
+  logic enc_load_bin;
   logic enc_load;
   logic [BIN_LOW_W-1:0] bin_low;
   logic [BIN_W-1:0] bin_full;
@@ -472,9 +483,12 @@ module vdf_round
   data_t bid_data;
 
   // The to-integer conversions share the decimal128 BID converter, which is why they are booked
-  // in the decimal128 timing class whatever their source format.
-  assign enc_load = align_valid_r && wide &&
-                    ((align_r.ctl.bid && align_r.ctl.kind == KIND_DEC) || int_convert);
+  // in the decimal128 timing class whatever their source format. A binary64 result loads it in the
+  // same cycle after entry.
+  assign enc_load_dec = align_valid_r && wide &&
+                        ((align_r.ctl.bid && align_r.ctl.kind == KIND_DEC) || int_convert);
+  assign enc_load_bin = align_valid_r && binary;
+  assign enc_load = enc_load_dec || enc_load_bin;
 
   vdf_bcd_to_bin u_bcd_to_bin (
       .i_clk   (i_clk),
@@ -529,22 +543,11 @@ module vdf_round
   end
 
   // trap and cause
-  flags_t trap_hits;
   logic [CAUSE_W-1:0] cause;
 
-  assign trap_hits = flags_out & align_r.ctl.trap_enables;
-
-  always_comb begin
-    if (align_r.ctl.illegal) cause = CAUSE_ILLEGAL;
-    else if (align_r.ctl.data_exc) cause = CAUSE_DATA;
-    else if (trap_hits[FLAG_INVALID]) cause = CAUSE_INVALID;
-    else if (trap_hits[FLAG_DIVZERO]) cause = CAUSE_DIVZERO;
-    else if (trap_hits[FLAG_OVERFLOW]) cause = CAUSE_OVERFLOW;
-    else if (align_r.ctl.trap_enables[FLAG_UNDERFLOW] && (flags_out[FLAG_UNDERFLOW] || tiny_trap))
-      cause = CAUSE_UNDERFLOW;
-    else if (trap_hits[FLAG_INEXACT]) cause = CAUSE_INEXACT;
-    else cause = CAUSE_NONE;
-  end
+  assign cause = trap_cause(
+      align_r.ctl.illegal, align_r.ctl.data_exc, flags_out, align_r.ctl.trap_enables, tiny_trap
+  );
 
   // second stage record
   always_comb begin
@@ -592,15 +595,33 @@ module vdf_round
   assign data_d128 = enc_r.int_from_bin ? DATA_W'(bin_full[INT_W-1:0]) :
                                           enc_r.data | DATA_W'(coef_d128);
 
+  // binary64 result, one stage behind the decimal128 one
+  logic last_bin;
+  res_t bin_res;
+
+  vdf_round_bin u_bin (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_tag  (i_flush_tag),
+      .i_valid      (enc_load_bin),
+      .i_align      (align_r),
+      .i_bin        (bin_full),
+      .o_valid      (last_bin),
+      .o_res        (bin_res)
+  );
+
   // shared output register
   logic last_d128;
   logic last_d64;
 
   assign last_d128 = enc_valid_r;
-  assign last_d64  = align_valid_r && !wide;
+  assign last_d64  = align_valid_r && !wide && !binary;
 
   always_comb begin
-    if (last_d128) begin
+    if (last_bin) begin
+      out_nxt = bin_res;
+    end else if (last_d128) begin
       out_nxt.tag    = enc_r.tag;
       out_nxt.cb_idx = enc_r.cb_idx;
       out_nxt.kind   = enc_r.kind;
@@ -626,35 +647,44 @@ module vdf_round
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) out_valid_r <= 1'b0;
     else
-      out_valid_r <= (last_d128 || last_d64) && !flushed(i_flush_valid, i_flush_tag, out_nxt.tag);
+      out_valid_r <= (last_d128 || last_d64 || last_bin) && !flushed(
+          i_flush_valid, i_flush_tag, out_nxt.tag
+      );
   end
 
   always_ff @(posedge i_clk) begin
-    if (last_d128 || last_d64) out_r <= out_nxt;
+    if (last_d128 || last_d64 || last_bin) out_r <= out_nxt;
   end
 
   assign o_valid = out_valid_r;
   assign o_res   = out_r;
 
 `ifndef SYNTHESIS
-  function automatic logic bcd_valid(rcoef_t value);
-    for (int i = 0; i < RND_DIGITS; i++) if (value[4*i+:4] > 4'd9) return 1'b0;
-    return 1'b1;
-  endfunction
-
-  // formats never meet at output
+  // the exit booking keeps the three writers of the output register apart
   a_one_exit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(last_d128 && last_d64));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {last_d128, last_d64, last_bin}
+  ));
+
+  a_encoder_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enc_load_dec && enc_load_bin));
+
+  // the binary64 result has no decimal128 side and an N of at most 34 digits
+  a_binary_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && is_binary |-> !i_rnd.d128 && !i_rnd.fixed_exp &&
+    i_rnd.coef[RCOEF_W-1:COEF_W] == '0);
 
   a_decimal_digits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && i_rnd.kind == KIND_DEC && i_rnd.cls == CLS_FINITE) |-> bcd_valid(
-      i_rnd.coef
+      bcd_wide_t'(i_rnd.coef), RND_DIGITS
   ));
 
   a_known_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_rnd.kind inside {KIND_NONE, KIND_DEC, KIND_INT, KIND_PACKED, KIND_STATUS});
+    i_valid |-> i_rnd.kind inside {KIND_NONE, KIND_DEC, KIND_INT, KIND_PACKED, KIND_STATUS,
+                                   KIND_BIN});
 
   a_d64_upper_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

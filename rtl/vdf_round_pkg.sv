@@ -16,9 +16,18 @@ package vdf_round_pkg;
   localparam int BIN_HIGH_W = 60;
   localparam int BIN_W = BID_COEF_W_D128;
 
+  // N of a binary64 result is below 10^33, and its leading one is searched over 128 bits
+  localparam int BIN_N_W = 110;
+  localparam int LEAD_W = 7;
+  localparam int LEAD_SPAN = 1 << LEAD_W;
+  localparam int TINY_LIMIT_W = LEAD_W + 1;
+
   typedef logic signed [EXP_SHIFT_W-1:0] exp_shift_t;
   typedef logic signed [BEXP_W-1:0] bexp_t;
   typedef logic [DIGITS*4-1:0] bcd_t;
+  typedef logic [BIN_N_W-1:0] bin_num_t;
+  typedef logic [LEAD_W-1:0] lead_t;
+  typedef logic [TINY_LIMIT_W-1:0] tiny_limit_t;
 
   function automatic logic [BIN_W-1:0] ten_power(int exponent);
     logic [BIN_W-1:0] value;
@@ -32,6 +41,21 @@ package vdf_round_pkg;
     mask = '0;
     for (int i = 0; i < count; i++) mask[4*i+:4] = 4'hf;
     return mask;
+  endfunction
+
+  // The underflow trap is taken for a tiny result even when the underflow flag stays clear.
+  function automatic logic [CAUSE_W-1:0] trap_cause(logic illegal, logic data_exc, flags_t flags,
+                                                    flags_t enables, logic tiny);
+    flags_t hits;
+    hits = flags & enables;
+    if (illegal) return CAUSE_ILLEGAL;
+    if (data_exc) return CAUSE_DATA;
+    if (hits[FLAG_INVALID]) return CAUSE_INVALID;
+    if (hits[FLAG_DIVZERO]) return CAUSE_DIVZERO;
+    if (hits[FLAG_OVERFLOW]) return CAUSE_OVERFLOW;
+    if (enables[FLAG_UNDERFLOW] && (flags[FLAG_UNDERFLOW] || tiny)) return CAUSE_UNDERFLOW;
+    if (hits[FLAG_INEXACT]) return CAUSE_INEXACT;
+    return CAUSE_NONE;
   endfunction
 
   typedef enum logic [1:0] {
@@ -92,5 +116,27 @@ package vdf_round_pkg;
     logic trap;
     logic [CAUSE_W-1:0] cause;
   } rnd_enc_t;
+
+  // binary64 record after the first stage, with the subnormal shift and tininess bound worked out
+  // from the exponent ahead of the binary coefficient
+  typedef struct packed {
+    tag_t tag;
+    cb_idx_t cb_idx;
+    logic dst_en;
+    reg_t dst;
+    flags_t flags;
+    flags_t trap_enables;
+    logic data_exc;
+    logic illegal;
+    rmode_e rmode;
+    logic sign;
+    logic nan;
+    logic infinite;
+    logic zero;
+    logic sticky;
+    bexp_t bexp;
+    tiny_limit_t tiny_limit;
+    lead_t sub_shift;
+  } rnd_bin_t;
 
 endpackage

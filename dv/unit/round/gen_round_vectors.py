@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 import argparse
 import random
+import struct
 from decimal import (Context, Decimal, Inexact, InvalidOperation, Overflow, Underflow,
                      ROUND_CEILING, ROUND_DOWN, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP)
+from fractions import Fraction
 
 RND_DIGITS = 36
 
@@ -14,13 +16,20 @@ ROUNDING = {RM_TIES_EVEN: ROUND_HALF_EVEN, RM_TIES_AWAY: ROUND_HALF_UP, RM_UP: R
             RM_DOWN: ROUND_FLOOR, RM_ZERO: ROUND_DOWN}
 
 CLS_ZERO, CLS_FINITE, CLS_INF, CLS_QNAN, CLS_SNAN = range(5)
-KIND_NONE, KIND_DEC, KIND_INT, KIND_PACKED, KIND_STATUS = range(5)
+KIND_NONE, KIND_DEC, KIND_INT, KIND_PACKED, KIND_STATUS, KIND_BIN = range(6)
 
 FLAG_INVALID, FLAG_DIVZERO, FLAG_OVERFLOW, FLAG_UNDERFLOW, FLAG_INEXACT = (1 << i for i in range(5))
 ALL_FLAGS = 0x1f
 
 CAUSE_NONE, CAUSE_INVALID, CAUSE_DIVZERO, CAUSE_OVERFLOW = 0, 1, 2, 3
 CAUSE_UNDERFLOW, CAUSE_INEXACT, CAUSE_DATA, CAUSE_ILLEGAL = 4, 5, 6, 7
+
+
+# binary64
+B64_PREC, B64_EMIN, B64_EMAX, B64_BIAS = 53, -1022, 1023, 1023
+B64_EXP_ONES = 0x7ff
+B64_LARGEST = 0x7fefffffffffffff
+BIN_N_BITS = 110
 
 
 def fmt_of(rec):
@@ -222,6 +231,73 @@ def round_decimal(rec):
     return ("fin", sign, result_coef, best), 0, tiny
 
 
+def floor_log2(value):
+    exponent = value.numerator.bit_length() - value.denominator.bit_length()
+    if value < Fraction(2) ** exponent:
+        exponent -= 1
+    assert Fraction(2) ** exponent <= value < Fraction(2) ** (exponent + 1)
+    return exponent
+
+
+def binary_value(rec):
+    """Exact magnitude (N + phi) * 2^exp, with some phi in (0, 1) standing for the sticky bit."""
+    phi = Fraction(1 + rec["coef"] % 997, 999) if rec["sticky"] else 0
+    return (rec["coef"] + phi) * Fraction(2) ** rec["exp"]
+
+
+def round_binary(rec):
+    """Return (binary64 image, raised flags, tiny) for a binary64 record."""
+    sign, rmode = rec["sign"], rec["rmode"]
+    top = sign << 63
+    if rec["cls"] in (CLS_QNAN, CLS_SNAN):
+        return top | (B64_EXP_ONES << 52) | (1 << 51) | rec["coef"], 0, False
+    if rec["cls"] == CLS_INF:
+        return top | (B64_EXP_ONES << 52), 0, False
+    if rec["cls"] == CLS_ZERO:
+        return top, 0, False
+    value = binary_value(rec)
+    exponent = floor_log2(value)
+    tiny = exponent < B64_EMIN
+    quantum = max(exponent, B64_EMIN) - (B64_PREC - 1)
+    scaled = value / Fraction(2) ** quantum
+    significand = scaled.numerator // scaled.denominator
+    rest = scaled - significand
+    inexact = rest != 0
+    if rmode == RM_TIES_EVEN:
+        up = rest > Fraction(1, 2) or (rest == Fraction(1, 2) and significand % 2 == 1)
+    elif rmode == RM_TIES_AWAY:
+        up = rest >= Fraction(1, 2)
+    elif rmode == RM_UP:
+        up = inexact and not sign
+    elif rmode == RM_DOWN:
+        up = inexact and sign
+    else:
+        up = False
+    significand += int(up)
+    if significand == 1 << B64_PREC:
+        significand >>= 1
+        quantum += 1
+    if quantum + B64_PREC - 1 > B64_EMAX:
+        to_inf = (rmode in (RM_TIES_EVEN, RM_TIES_AWAY) or (rmode == RM_UP and not sign) or
+                  (rmode == RM_DOWN and sign))
+        image = top | ((B64_EXP_ONES << 52) if to_inf else B64_LARGEST)
+        return image, FLAG_OVERFLOW | FLAG_INEXACT, tiny
+    if significand >> (B64_PREC - 1):
+        biased = quantum + B64_PREC - 1 + B64_BIAS
+        image = top | (biased << 52) | (significand - (1 << 52))
+    else:
+        assert quantum == B64_EMIN - (B64_PREC - 1)
+        image = top | significand
+    raised = 0
+    if inexact:
+        raised = FLAG_INEXACT | (FLAG_UNDERFLOW if tiny else 0)
+    if rmode == RM_TIES_EVEN:
+        # the host's own conversion of the exact value rounds to nearest even as well
+        host = float(-value if sign else value)
+        assert struct.unpack("<Q", struct.pack("<d", host))[0] == image
+    return image, raised, tiny
+
+
 def convert_integer(rec):
     """Return (64-bit image, raised flags) of a to-integer conversion record."""
     unsigned = rec["int_unsigned"]
@@ -264,6 +340,8 @@ def reference(rec):
         assert decode(fmt, rec["bid"], data) == result
     elif rec["kind"] == KIND_INT and rec["fixed"]:
         data, raised = convert_integer(rec)
+    elif rec["kind"] == KIND_BIN:
+        data, raised, tiny = round_binary(rec)
     elif rec["kind"] in (KIND_INT, KIND_STATUS):
         data = rec["int_val"]
     elif rec["kind"] == KIND_PACKED:
@@ -306,6 +384,15 @@ def record(**fields):
     if rec["kind"] == KIND_PACKED:
         assert rec["fixed"] and rec["exp"] == 0 and rec["pref"] == 0 and not rec["sticky"]
         assert 0 <= rec["coef"] < 10 ** D128["p"]
+    if rec["kind"] == KIND_BIN:
+        # N has at least 54 bits, so the normal rounding position lies inside it
+        assert not rec["d128"] and not rec["fixed"] and not rec["pass_through"]
+        if rec["cls"] == CLS_FINITE:
+            assert 1 << B64_PREC <= rec["coef"] < 1 << BIN_N_BITS
+        elif rec["cls"] in (CLS_QNAN, CLS_SNAN):
+            assert 0 <= rec["coef"] < 10 ** (D64["p"] - 1) and not rec["sticky"]
+        else:
+            assert not rec["sticky"]
     if rec["kind"] == KIND_DEC and rec["cls"] == CLS_FINITE:
         assert 0 <= rec["coef"] < 10 ** RND_DIGITS
         assert not rec["sticky"] or len(str(rec["coef"])) > fmt_of(rec)["p"]
@@ -585,6 +672,152 @@ class Builder:
                         fields.update(source)
                         self.add(**fields)
 
+    # binary64 results
+
+    def binary_record(self, **fields):
+        rec = dict(kind=KIND_BIN, d128=0, bid=0, rmode=self.rng.randrange(5),
+                   sign=self.rng.randrange(2),
+                   enables=self.rng.choice((0, 0, ALL_FLAGS, FLAG_UNDERFLOW, FLAG_INEXACT,
+                                            FLAG_OVERFLOW)))
+        rec.update(fields)
+        return rec
+
+    def add_binary(self, coef, sticky, unbiased, **fields):
+        # exp places the leading one of N at the unbiased binary exponent asked for
+        self.add(**self.binary_record(coef=coef, sticky=sticky,
+                                      exp=unbiased - (coef.bit_length() - 1), **fields))
+
+    def random_binary_coef(self, bits=None):
+        rng = self.rng
+        if bits is None:
+            bits = rng.randrange(B64_PREC + 1, BIN_N_BITS + 1)
+        coef = rng.getrandbits(bits) | (1 << (bits - 1))
+        low = bits - B64_PREC
+        if rng.random() < 0.4:
+            # runs of ones or zeros around the rounding position
+            pattern = rng.choice(((1 << low) - 1, 1 << (low - 1), (1 << (low - 1)) - 1, 0,
+                                  (1 << (low - 1)) + 1))
+            coef = (coef >> low << low) | pattern
+        if rng.random() < 0.2:
+            coef |= ((1 << (B64_PREC - 1)) - 1) << low
+        return coef
+
+    def binary_directed(self):
+        for rmode in ROUNDING:
+            for sign in (0, 1):
+                for bits in (54, 55, 56, 64, 80, 100, 109, 110):
+                    low = bits - B64_PREC
+                    for lsb in (0, 1):
+                        head = self.rng.getrandbits(B64_PREC - 2) << 1 | lsb | 1 << (B64_PREC - 1)
+                        half = 1 << (low - 1)
+                        for tail, sticky in ((0, 0), (0, 1), (half, 0), (half, 1), (half - 1, 0),
+                                             (half - 1, 1), (half + 1, 0), ((1 << low) - 1, 1)):
+                            self.add_binary((head << low) | tail, sticky,
+                                            self.rng.randrange(-1022, 1024), rmode=rmode, sign=sign)
+                    # carry into the next binade
+                    for sticky in (0, 1):
+                        ones = (1 << bits) - 1
+                        self.add_binary(ones, sticky, self.rng.randrange(-1022, 1023), rmode=rmode,
+                                        sign=sign)
+                        self.add_binary(ones, sticky, -1023, rmode=rmode, sign=sign)
+                    # subnormal positions, up to and above the top of N
+                    for unbiased in (-1023, -1030, -1060, -1073, -1074, -1075, -1076, -1100):
+                        for sticky in (0, 1):
+                            self.add_binary(self.random_binary_coef(bits), sticky, unbiased,
+                                            rmode=rmode, sign=sign)
+                    # largest values and overflow
+                    for unbiased in (1023, 1024, 1030):
+                        for sticky in (0, 1):
+                            top = ((1 << B64_PREC) - 1) << low
+                            for tail in (0, 1 << (low - 1), (1 << low) - 1):
+                                self.add_binary(top | tail, sticky, unbiased, rmode=rmode,
+                                                sign=sign)
+                self.add_binary(1 << 60, 0, -1075, rmode=rmode, sign=sign)
+                self.add_binary(1 << 60, 1, -1075, rmode=rmode, sign=sign)
+                self.add_binary(1 << 60, 0, -1022, rmode=rmode, sign=sign)
+                self.add_binary(((1 << 52) - 1) << 8, 0, -1023, rmode=rmode, sign=sign,
+                                enables=FLAG_UNDERFLOW)
+                self.add_binary((1 << 54) - 2, 0, -1023, rmode=rmode, sign=sign,
+                                enables=FLAG_UNDERFLOW)
+                self.add_binary(3 << 100, 0, -1074, rmode=rmode, sign=sign, enables=ALL_FLAGS)
+                # exponents far outside what vdf_bin hands over
+                for exponent in (-32768, -30000, -2000, 1200, 30000, 32767):
+                    self.add(**self.binary_record(coef=self.random_binary_coef(),
+                                                  sticky=self.rng.randrange(2), exp=exponent,
+                                                  rmode=rmode, sign=sign))
+        for sign in (0, 1):
+            for enables in (0, ALL_FLAGS, FLAG_INVALID):
+                self.add(**self.binary_record(cls=CLS_ZERO, sign=sign, enables=enables,
+                                              exp=self.rng.randrange(-1400, 1200)))
+                self.add(**self.binary_record(cls=CLS_INF, sign=sign, enables=enables,
+                                              exp=self.rng.randrange(-1400, 1200)))
+                for cls in (CLS_QNAN, CLS_SNAN):
+                    for payload in (0, 1, 10 ** 15 - 1, 1 << 49, self.rng.randrange(10 ** 15)):
+                        self.add(**self.binary_record(cls=cls, sign=sign, coef=payload,
+                                                      enables=enables,
+                                                      flags=FLAG_INVALID if cls == CLS_SNAN else 0))
+
+    def random_binary(self):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.04:
+            cls = rng.choice((CLS_ZERO, CLS_INF, CLS_QNAN, CLS_SNAN))
+            payload = rng.randrange(10 ** 15) if cls in (CLS_QNAN, CLS_SNAN) else 0
+            return self.binary_record(cls=cls, coef=payload, enables=rng.randrange(32),
+                                      flags=FLAG_INVALID if cls == CLS_SNAN else 0)
+        coef = self.random_binary_coef()
+        unbiased = rng.choice((rng.randrange(-1022, 1024), rng.randrange(-1080, -1015),
+                               rng.randrange(1018, 1030), rng.randrange(-1200, 1100)))
+        return self.binary_record(coef=coef, sticky=rng.randrange(2),
+                                  exp=unbiased - (coef.bit_length() - 1), enables=rng.randrange(32))
+
+    def binary_stream(self, count):
+        for _ in range(count):
+            self.add(**self.random_binary())
+
+    # Every mix of a binary64 result with the other timing classes, entered as early as its exit
+    # allows: w is a decimal128 BID result, i a to-integer conversion, d a decimal64 result and b a
+    # binary64 result.
+    def binary_back_to_back(self):
+        makers = {
+            "b": self.random_binary,
+            "i": lambda: self.integer_record(coef=self.random_digits(self.rng.randrange(1, 30)),
+                                             exp=self.rng.randrange(-30, 5)),
+            "w": lambda: self.decimal_record(1, 1),
+            "d": lambda: self.decimal_record(0, self.rng.randrange(2)),
+        }
+        for pattern in ("wb", "ib", "bb", "bbbb", "bw", "bi", "bd", "db", "bdb", "wbwb", "ibib",
+                        "bdw", "bwd", "dwb", "bbdd", "wib", "iwbd", "bdbdbd", "bwbwbw"):
+            for _ in range(3):
+                self.directive("G 5")
+                for symbol in pattern:
+                    self.add(**makers[symbol]())
+
+    # A flush that names the record ahead of a binary64 result, in each cycle from its entry to its
+    # exit, and one that names the binary64 result itself. G n idles n + 1 cycles.
+    def binary_flushes(self):
+        for distance in range(0, 5):
+            for own in (0, 1):
+                for _ in range(4):
+                    self.directive("G 5")
+                    self.add(**self.random_record())
+                    if distance == 0 and not own:
+                        self.directive("F 0")
+                        self.add(**self.random_binary())
+                        continue
+                    self.add(**self.random_binary())
+                    if distance >= 2:
+                        self.directive(f"G {distance - 2}")
+                    self.directive("F 0" if own else "F 1")
+                    self.add(**self.random_record())
+
+    def decimal_record(self, d128, bid):
+        fields = self.random_record()
+        while fields.get("kind", KIND_DEC) != KIND_DEC or fields["d128"] != d128:
+            fields = self.random_record()
+        fields["bid"] = bid
+        return fields
+
     # random records
 
     def random_record(self):
@@ -592,6 +825,9 @@ class Builder:
         d128 = rng.randrange(2)
         fmt = D128 if d128 else D64
         p, qmin, qmax = fmt["p"], fmt["qmin"], fmt["qmax"]
+        roll = rng.random()
+        if roll < 0.05:
+            return self.random_binary()
         roll = rng.random()
         if roll < 0.04:
             kind = rng.choice((KIND_NONE, KIND_INT, KIND_STATUS))
@@ -665,6 +901,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=20000)
+    parser.add_argument("--binary", type=int, default=6000)
     args = parser.parse_args()
 
     builder = Builder(args.seed)
@@ -680,6 +917,10 @@ def main():
     builder.integers()
     builder.packed()
     builder.back_to_back()
+    builder.binary_directed()
+    builder.binary_stream(args.binary)
+    builder.binary_back_to_back()
+    builder.binary_flushes()
     builder.flushes()
     builder.resets()
     builder.random_stream(args.random)

@@ -132,7 +132,8 @@ module tb_round;
     value.packed_high = packed_high;
     enables = flags_t'(enable_bits);
     result = '0;
-    result.kind = kind_e'(kind);
+    // a binary64 result leaves as an integer result
+    result.kind = kind_e'(kind) == KIND_BIN ? KIND_INT : kind_e'(kind);
     result.data = data;
     result.flags = flags_t'(flags_out);
     result.trap = trap;
@@ -140,7 +141,8 @@ module tb_round;
     return count;
   endfunction
 
-  function automatic int latency(logic d128);
+  function automatic int latency(kind_e kind, logic d128);
+    if (kind == KIND_BIN) return RND_LAT_B64;
     return d128 ? RND_LAT_D128 : RND_LAT_D64;
   endfunction
 
@@ -248,7 +250,7 @@ module tb_round;
         fail($sformatf("line %0d does not parse", next_line + 1));
         next_line++;
       end else begin
-        exit_cycle = cycle + latency(value.d128);
+        exit_cycle = cycle + latency(value.kind, value.d128);
         if (!slot_taken(exit_cycle)) begin
           value.tag = next_tag;
           value.cb_idx = cb_idx_t'(next_tag);
