@@ -18,3 +18,4 @@ bind vdf_round vdf_cover_reset u_cover_reset (.i_rst_n(i_rst_n));
 bind vdf_mul vdf_cover_reset u_cover_reset (.i_rst_n(i_rst_n));
 bind vdf_div vdf_cover_reset u_cover_reset (.i_rst_n(i_rst_n));
 bind vdf_elem vdf_cover_reset u_cover_reset (.i_rst_n(i_rst_n));
+bind vdf_bin vdf_cover_reset u_cover_reset (.i_rst_n(i_rst_n));
