@@ -1,6 +1,7 @@
 rtl/vdf_pkg.sv
 rtl/vdf_unpack_pkg.sv
 rtl/vdf_round_pkg.sv
+rtl/vdf_bin_pkg.sv
 rtl/vdf_mul_pkg.sv
 rtl/vdf_div_pkg.sv
 rtl/vdf_elem_pkg.sv
@@ -45,9 +46,13 @@ rtl/vdf_elem_final.sv
 rtl/vdf_elem_reduce.sv
 rtl/vdf_elem.sv
 rtl/vdf_cvt.sv
+rtl/vdf_bin_b2d_rom.sv
+rtl/vdf_bin_d2b_rom.sv
+rtl/vdf_bin.sv
 rtl/vdf_dpd_encode.sv
 rtl/vdf_bcd_to_bin.sv
 rtl/vdf_round_int.sv
+rtl/vdf_round_bin.sv
 rtl/vdf_round.sv
 rtl/vdf_regfile_slice.sv
 rtl/vdf_regfile.sv

@@ -102,6 +102,7 @@ module vdf_top
   logic                      div_valid;
   logic                      elem_valid;
   logic                      cvt_valid;
+  logic                      bin_valid;
   logic                      add_out_valid;
   rnd_t                      add_out;
   logic      [   HOLD_W-1:0] add_out_hold;
@@ -115,6 +116,8 @@ module vdf_top
   rnd_t                      div_out;
   logic                      elem_out_valid;
   rnd_t                      elem_out;
+  logic                      bin_out_valid;
+  rnd_t                      bin_out;
   logic                      rnd_valid;
   rnd_t                      rnd_in;
   logic                      res_valid;
@@ -146,6 +149,9 @@ module vdf_top
   logic                      pass_in_valid;
   pass_t                     pass_in;
   logic                      pass_out_valid;
+  logic                      bin_pass_in_valid;
+  pass_t                     bin_pass_in;
+  logic                      bin_pass_out_valid;
   prod_t                     pass_out;
 
   vdf_issue u_issue (
@@ -226,6 +232,7 @@ module vdf_top
   assign div_valid  = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_DIV;
   assign elem_valid = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_ELEM;
   assign cvt_valid  = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_CVT;
+  assign bin_valid  = upk_valid && !upk.ctl.illegal && op_pipe(upk.ctl.op) == PIPE_BIN;
 
   vdf_add u_add (
       .i_clk        (i_clk),
@@ -252,18 +259,21 @@ module vdf_top
   );
 
   vdf_mul u_mul (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush_valid(i_flush_valid),
-      .i_flush_tag  (i_flush_tag),
-      .i_valid      (mul_valid),
-      .i_upk        (upk),
-      .i_pass_valid (pass_in_valid),
-      .i_pass       (pass_in),
-      .o_pass_valid (pass_out_valid),
-      .o_pass_prod  (pass_out),
-      .o_valid      (mul_out_valid),
-      .o_rnd        (mul_out)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush_valid   (i_flush_valid),
+      .i_flush_tag     (i_flush_tag),
+      .i_valid         (mul_valid),
+      .i_upk           (upk),
+      .i_pass_valid    (pass_in_valid),
+      .i_pass          (pass_in),
+      .i_bin_pass_valid(bin_pass_in_valid),
+      .i_bin_pass      (bin_pass_in),
+      .o_pass_valid    (pass_out_valid),
+      .o_bin_pass_valid(bin_pass_out_valid),
+      .o_pass_prod     (pass_out),
+      .o_valid         (mul_out_valid),
+      .o_rnd           (mul_out)
   );
 
   vdf_div u_div (
@@ -312,9 +322,24 @@ module vdf_top
       .o_rnd        (cvt_out)
   );
 
+  vdf_bin u_bin (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_tag  (i_flush_tag),
+      .i_valid      (bin_valid),
+      .i_upk        (upk),
+      .o_pass_valid (bin_pass_in_valid),
+      .o_pass       (bin_pass_in),
+      .i_pass_valid (bin_pass_out_valid),
+      .i_pass_prod  (pass_out),
+      .o_valid      (bin_out_valid),
+      .o_rnd        (bin_out)
+  );
+
   // round record merge
   assign rnd_valid = hold_out_valid || mul_out_valid || div_out_valid || elem_out_valid ||
-                     cvt_out_valid;
+                     cvt_out_valid || bin_out_valid;
   assign rnd_in = ({$bits(
       rnd_t
   ) {hold_out_valid}} & hold_out) | ({$bits(
@@ -325,7 +350,9 @@ module vdf_top
       rnd_t
   ) {elem_out_valid}} & elem_out) | ({$bits(
       rnd_t
-  ) {cvt_out_valid}} & cvt_out);
+  ) {cvt_out_valid}} & cvt_out) | ({$bits(
+      rnd_t
+  ) {bin_out_valid}} & bin_out);
 
   vdf_round u_round (
       .i_clk         (i_clk),
@@ -429,7 +456,7 @@ module vdf_top
 
   a_round_entry_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {hold_out_valid, mul_out_valid, div_out_valid, elem_out_valid, cvt_out_valid}
+      {hold_out_valid, mul_out_valid, div_out_valid, elem_out_valid, cvt_out_valid, bin_out_valid}
   ));
 
   a_commit_lanes :
