@@ -3,10 +3,11 @@ import argparse
 import multiprocessing
 import os
 import random
+import struct
 import subprocess
 import sys
 import time
-from decimal import ROUND_CEILING, ROUND_FLOOR, ROUND_HALF_EVEN, Context, Decimal
+from decimal import ROUND_CEILING, ROUND_DOWN, ROUND_FLOOR, ROUND_HALF_EVEN, ROUND_HALF_UP, Context, Decimal, Inexact
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
@@ -14,6 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from check_model import FORMATS, decode, encode, from_decimal, to_decimal  # noqa: E402
 
 EXP, LN, LOG10, EXP10 = 0x18, 0x19, 0x1A, 0x1B
+FROM_B64, TO_B64 = 0x2C, 0x2D
 FUNCTIONS = {EXP: "exp", LN: "ln", LOG10: "log10", EXP10: "exp10"}
 
 # share of each region in the arguments of every function and format
@@ -230,6 +232,206 @@ def run_shard(tb, build, shard, seed):
         return subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
 
 
+# binary64 conversions, with expected values from Python alone
+
+DIRECTIONS = [ROUND_HALF_EVEN, ROUND_HALF_UP, ROUND_CEILING, ROUND_FLOOR, ROUND_DOWN]
+DIRECTION_NAMES = ["ties to even", "ties to away", "toward positive", "toward negative", "toward zero"]
+B64_MAX = 0x7FEFFFFFFFFFFFFF
+B64_INF = 0x7FF0000000000000
+
+
+def draw_binary64(rng):
+    """A finite binary64 image over every exponent, some of them short decimals or integers."""
+    sign = rng.randrange(2) << 63
+    pick = rng.random()
+    if pick < 0.8:
+        biased = rng.randrange(2047)
+        return sign | biased << 52 | rng.getrandbits(52)
+    if pick < 0.9:
+        value = float(Decimal((0, tuple(int(c) for c in str(rng.randrange(1, 10 ** rng.randint(1, 17)))),
+                                rng.randint(-330, 300))))
+        return sign | struct.unpack("<Q", struct.pack("<d", value))[0]
+    if pick < 0.99:
+        return sign | struct.unpack("<Q", struct.pack("<d", float(rng.randrange(1, 1 << 53))))[0]
+    return sign
+
+
+def draw_decimal64(rng):
+    """(sign, coefficient, exponent) over every exponent, half of them inside the binary64 range."""
+    length = rng.choice([16, 16, rng.randint(1, 16)])
+    coefficient = rng.randrange(10 ** (length - 1), 10**length)
+    if rng.random() < 0.01:
+        coefficient = 0
+    if rng.random() < 0.5:
+        exponent = rng.randint(-398, 369)
+    else:
+        exponent = rng.randint(-340, 308) - length + 1
+    return rng.randrange(2), coefficient, max(-398, min(369, exponent))
+
+
+def generate_bin(seed, from_count, to_count):
+    rng = random.Random(seed)
+    items = []
+    for _ in range(from_count):
+        items.append((len(items), FROM_B64, rng.randrange(2), rng.randrange(5), draw_binary64(rng)))
+    for _ in range(to_count):
+        fmt_index = rng.randrange(2)
+        value = ("F",) + draw_decimal64(rng)
+        items.append((len(items), TO_B64, fmt_index, rng.randrange(5), encode(FORMATS[fmt_index], value)))
+    return items
+
+
+def from_binary64(image, rounding):
+    """The decimal64 result as (sign, coefficient, exponent): an exact result with the exponent
+    closest to 0 that its coefficient allows, an inexact one with 16 digits."""
+    value = struct.unpack("<d", struct.pack("<Q", image))[0]
+    ctx = Context(prec=16, Emax=10**6, Emin=-(10**6), rounding=DIRECTIONS[rounding], traps=[])
+    number = ctx.create_decimal_from_float(value)
+    # the exact value keeps its own exponent, which is 0 for an integer and the shortest
+    # fraction otherwise, and a longer integer loses only zeros to the 16 digits
+    if ctx.flags[Inexact]:
+        assert len(number.as_tuple().digits) == 16
+    return from_decimal(number)
+
+
+def to_binary64(sign, coefficient, exponent, rounding):
+    """The binary64 image of (-1)^sign * coefficient * 10^exponent, correctly rounded."""
+    if coefficient == 0:
+        return sign << 63
+    numerator = coefficient * 10 ** max(exponent, 0)
+    denominator = 10 ** max(-exponent, 0)
+
+    # scale to 53 significant bits, or to the subnormal step
+    shift = numerator.bit_length() - denominator.bit_length() - 53
+    while True:
+        low = numerator << max(-shift, 0)
+        high = denominator << max(shift, 0)
+        if low >= high << 53:
+            shift += 1
+        elif low < high << 52:
+            shift -= 1
+        else:
+            break
+    shift = max(shift, -1074)
+    low = numerator << max(-shift, 0)
+    high = denominator << max(shift, 0)
+    significand, remainder = divmod(low, high)
+
+    if remainder == 0:
+        up = False
+    elif rounding == 0:
+        up = 2 * remainder > high or (2 * remainder == high and significand & 1 == 1)
+    elif rounding == 1:
+        up = 2 * remainder >= high
+    elif rounding == 2:
+        up = sign == 0
+    elif rounding == 3:
+        up = sign == 1
+    else:
+        up = False
+    if up:
+        significand += 1
+        if significand == 1 << 53:
+            significand >>= 1
+            shift += 1
+
+    if shift > 971:
+        infinite = rounding in (0, 1) or (rounding == 2 and sign == 0) or (rounding == 3 and sign == 1)
+        return sign << 63 | (B64_INF if infinite else B64_MAX)
+    if significand < 1 << 52:
+        return sign << 63 | significand
+    return sign << 63 | (shift + 1075) << 52 | (significand - (1 << 52))
+
+
+def bin_expected(item):
+    index, op, fmt_index, rounding, image = item
+    if op == FROM_B64:
+        return from_binary64(image, rounding)
+    _, sign, coefficient, exponent = decode(FORMATS[fmt_index], image)
+    return to_binary64(sign, coefficient, exponent, rounding)
+
+
+def bin_text(op, fmt_index, image):
+    if op == FROM_B64:
+        return f"{image:016x} ({struct.unpack('<d', struct.pack('<Q', image))[0]!r})"
+    return f"{image:016x} ({text_of(decode(FORMATS[fmt_index], image))})"
+
+
+def run_bin_shard(tb, build, shard, seed):
+    vectors = os.path.join(build, f"bin_vectors_{shard}.txt")
+    results = os.path.join(build, f"bin_results_{shard}.txt")
+    log = os.path.join(build, f"bin_shard_{shard}.log")
+    command = [tb, "+test=bin_accuracy", f"+seed={seed}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", f"+vectors={vectors}", f"+results={results}"]
+    with open(log, "w") as handle:
+        return subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+
+
+def run_bin(args):
+    """Returns 1 when every result is correctly rounded, and prints every miss."""
+    start = time.time()
+    items = generate_bin(args.bin_seed, args.b2d, args.d2b)
+    shards = [[] for _ in range(args.shards)]
+    for item in items:
+        shards[item[0] % args.shards].append(item)
+    for shard, chunk in enumerate(shards):
+        with open(os.path.join(args.build, f"bin_vectors_{shard}.txt"), "w") as handle:
+            for _, op, fmt_index, rounding, image in chunk:
+                handle.write(f"{op:02x} {fmt_index} {rounding} {image:016x}\n")
+    runs = [run_bin_shard(args.tb, args.build, shard, args.bin_seed + shard) for shard in range(args.shards)]
+    wants = [bin_expected(item) for item in items]
+    codes = [run.wait() for run in runs]
+
+    seen = {}
+    for shard in range(args.shards):
+        path = os.path.join(args.build, f"bin_results_{shard}.txt")
+        if os.path.exists(path):
+            with open(path) as handle:
+                for line in handle:
+                    local, image = line.split()
+                    seen[shards[shard][int(local)][0]] = int(image, 16)
+        with open(os.path.join(args.build, f"bin_shard_{shard}.log")) as handle:
+            for line in handle:
+                if line.startswith("FAIL") or line.startswith("measure:"):
+                    print(f"binary64 shard {shard}: {line.rstrip()}")
+
+    counts = {FROM_B64: [0, 0, 0], TO_B64: [0, 0, 0]}
+    for index, op, fmt_index, rounding, image in items:
+        cell = counts[op]
+        cell[0] += 1
+        if index not in seen:
+            cell[2] += 1
+            continue
+        want = wants[index]
+        if op == FROM_B64:
+            got = decode(FORMATS[fmt_index], seen[index])
+            want_text = text_of(want)
+            got_text = f"{seen[index]:016x} ({text_of(got)})"
+        else:
+            got = seen[index]
+            want_text = f"{want:016x}"
+            got_text = f"{got:016x}"
+        if got == want:
+            cell[1] += 1
+            continue
+        cell[2] += 1
+        name = "binary64 to decimal64" if op == FROM_B64 else "decimal64 to binary64"
+        print(f"not correctly rounded: {name} fmt {fmt_index} {DIRECTION_NAMES[rounding]} argument "
+              f"{bin_text(op, fmt_index, image)}, expected {want_text}, result {got_text}")
+
+    ok = not any(codes)
+    for op, name in ((FROM_B64, "binary64 to decimal64"), (TO_B64, "decimal64 to binary64")):
+        total, correct, wrong = counts[op]
+        print(f"measure: accuracy {name}: {total} arguments, {correct} correctly rounded, {wrong} wrong or missing")
+        if wrong or total == 0:
+            ok = False
+    print(f"measure: binary64 accuracy run time {time.time() - start:.1f} s for {len(items)} arguments on "
+          f"{args.shards} shards")
+    if any(codes):
+        print(f"accuracy: binary64 testbench exit codes {codes}")
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, help="folder for vectors, results and logs")
@@ -239,10 +441,17 @@ def main():
     parser.add_argument("--d128", type=int, default=50000)
     parser.add_argument("--shards", type=int, default=len(os.sched_getaffinity(0)) or os.cpu_count() or 4)
     parser.add_argument("--target", type=float, default=99.9, help="correctly rounded percentage")
+    parser.add_argument("--bin-seed", type=int, default=7412)
+    parser.add_argument("--b2d", type=int, default=200000, help="binary64 to decimal64 arguments")
+    parser.add_argument("--d2b", type=int, default=200000, help="decimal64 to binary64 arguments")
     args = parser.parse_args()
 
     start = time.time()
     os.makedirs(args.build, exist_ok=True)
+    if args.d64 + args.d128 == 0:
+        ok = run_bin(args)
+        print(f"accuracy: {'pass' if ok else 'FAIL'}")
+        return 0 if ok else 1
     items = generate(args.seed, args.d64, args.d128)
 
     # deal the arguments round robin, so that every shard gets the same mix
@@ -329,7 +538,9 @@ def main():
     if any(codes):
         print(f"accuracy: testbench exit codes {codes}")
         ok = False
-    print(f"accuracy: {'pass' if ok else 'FAIL'}, {misses} results differ from the correctly rounded one")
+    if args.b2d + args.d2b > 0 and not run_bin(args):
+        ok = False
+    print(f"accuracy: {'pass' if ok else 'FAIL'}, {misses} elementary results differ from the correctly rounded one")
     return 0 if ok else 1
 
 

@@ -1180,6 +1180,7 @@ class vdf_core;
     if (vif.div_in_valid) pipe_in_cycle[vif.div_in_tag] = cycle;
     if (vif.elem_in_valid) pipe_in_cycle[vif.elem_in_tag] = cycle;
     if (vif.cvt_in_valid) pipe_in_cycle[vif.cvt_in_tag] = cycle;
+    if (vif.bin_in_valid) pipe_in_cycle[vif.bin_in_tag] = cycle;
   endfunction
 
 endclass

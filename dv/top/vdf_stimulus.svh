@@ -300,6 +300,57 @@ class vdf_stimulus;
     return image;
   endfunction
 
+  // binary64 images
+  static function int_t binary64_image(bit sign, int biased, logic [51:0] fraction);
+    return {sign, 11'(biased), fraction};
+  endfunction
+
+  static function int_t binary64_nan(bit sign, bit signaling, logic [50:0] payload);
+    if (signaling && payload == '0) payload = 51'd1;
+    return {sign, 11'h7ff, !signaling, payload};
+  endfunction
+
+  // payloads below 10^15 are kept by the conversion, larger ones read as zero
+  static function logic [50:0] binary64_payload(bit fits);
+    logic [50:0] value = 51'({$urandom, $urandom});
+    if (fits) return value % 51'd1000000000000000;
+    return 51'd1000000000000000 + value % (51'h7ffffffffffff - 51'd1000000000000000 + 51'd1);
+  endfunction
+
+  // the double nearest to a short decimal, such as 0.1 or 12.345
+  static function int_t binary64_decimal(longint coefficient, int exponent);
+    real value = real'(coefficient);
+    if (exponent >= 0) value = value * (10.0 ** exponent);
+    else value = value / (10.0 ** (-exponent));
+    return $realtobits(value);
+  endfunction
+
+  function int_t binary64();
+    bit sign = 1'($urandom_range(1));
+    logic [51:0] fraction = 52'({$urandom, $urandom});
+    int pick = $urandom_range(99);
+    if (pick < 40) return binary64_image(sign, urange(1, 2046), fraction);
+    if (pick < 55) return binary64_image(sign, urange(1023 - 70, 1023 + 70), fraction);
+    if (pick < 62) return binary64_image(sign, 0, fraction);
+    if (pick < 66) return binary64_image(sign, chance(50) ? urange(1, 3) : urange(2044, 2046), fraction);
+    if (pick < 70) return binary64_image(sign, 0, '0);
+    if (pick < 74) return binary64_image(sign, 2047, '0);
+    if (pick < 80) return binary64_nan(sign, chance(40), binary64_payload(chance(60)));
+    if (pick < 88) begin
+      longint whole = chance(50) ? longint'(urange(0, 1000000)) : longint'({$urandom, $urandom} >> urange(11, 60));
+      int_t image = $realtobits(real'(whole));
+      image[63] = sign;
+      return image;
+    end
+    if (pick < 96) begin
+      longint coefficient = longint'(urange(1, 999999));
+      int_t image = binary64_decimal(coefficient, urange(-20, 20));
+      image[63] = sign;
+      return image;
+    end
+    return {$urandom, $urandom};
+  endfunction
+
   function data_t junk();
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction

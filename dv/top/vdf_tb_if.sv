@@ -80,6 +80,10 @@ interface vdf_tb_if
   tag_t                cvt_in_tag;
   logic                cvt_out_valid;
   tag_t                cvt_out_tag;
+  logic                bin_in_valid;
+  tag_t                bin_in_tag;
+  logic                bin_out_valid;
+  tag_t                bin_out_tag;
   int                  invariant_failures;
 
 endinterface

@@ -80,6 +80,10 @@ module vdf_tb_top;
   assign tb_if.cvt_in_tag = dut.u_cvt.i_upk.ctl.tag;
   assign tb_if.cvt_out_valid = dut.u_cvt.o_valid;
   assign tb_if.cvt_out_tag = dut.u_cvt.o_rnd.tag;
+  assign tb_if.bin_in_valid = dut.u_bin.i_valid;
+  assign tb_if.bin_in_tag = dut.u_bin.i_upk.ctl.tag;
+  assign tb_if.bin_out_valid = dut.u_bin.o_valid;
+  assign tb_if.bin_out_tag = dut.u_bin.o_rnd.tag;
   assign tb_if.invariant_failures = int'(dut.u_invariants.failures);
 
   initial begin

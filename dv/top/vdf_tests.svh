@@ -24,7 +24,7 @@ class vdf_tests;
       OP_NEG,
       OP_ABS
   };
-  localparam logic [OPC_W-1:0] LATER_PIPE_OPS[22] = '{
+  localparam logic [OPC_W-1:0] LATER_PIPE_OPS[24] = '{
       OP_MUL,
       OP_FMA,
       OP_DIV,
@@ -45,6 +45,8 @@ class vdf_tests;
       OP_CVT_FROM_PACKED,
       OP_CVT_TO_PACKED_LO,
       OP_CVT_TO_PACKED_HI,
+      OP_CVT_FROM_B64,
+      OP_CVT_TO_B64,
       OP_SR_READ,
       OP_SR_WRITE
   };
@@ -119,6 +121,7 @@ class vdf_tests;
     case (opcode)
       OP_RESCALE: return stim.rescale_target(fmt);
       OP_SR_WRITE: return stim.status_value(10, 5);
+      OP_CVT_FROM_B64: return stim.binary64();
       default: return {$urandom, $urandom};
     endcase
   endfunction
@@ -159,7 +162,7 @@ class vdf_tests;
       return store(target, reg_format[target][1] || vdf_stimulus::chance(20));
     pick = $urandom_range(99);
     if (pick < status_percent) opcode = vdf_stimulus::chance(50) ? OP_SR_READ : OP_SR_WRITE;
-    else if (pick < status_percent + later_percent) opcode = LATER_PIPE_OPS[$urandom_range(21)];
+    else if (pick < status_percent + later_percent) opcode = LATER_PIPE_OPS[$urandom_range(23)];
     else if (pick < status_percent + later_percent + illegal_percent) opcode = OPC_W'($urandom);
     else opcode = ADD_PIPE_OPS[$urandom_range(12)];
     a = recent.size() > 0 && vdf_stimulus::chance(40) ? recent[$urandom_range(recent.size()-1)] :
@@ -263,6 +266,7 @@ class vdf_tests;
         if (!found) run_div_test(found);
         if (!found) run_cvt_test(found);
         if (!found) run_elem_test(found);
+        if (!found) run_bin_test(found);
         if (!found) core.fail($sformatf("unknown test %0s", name));
       end
     endcase
@@ -1161,5 +1165,6 @@ class vdf_tests;
   `include "vdf_tests_lsq.svh"
   `include "vdf_tests_cb.svh"
   `include "vdf_tests_regpress.svh"
+  `include "vdf_tests_bin.svh"
 
 endclass
