@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second pass through the architecture added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so were the booking of elementary passes and results and the lookup of LSQ producers by older-load sets. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
+The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second pass through the architecture added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so were the booking of elementary passes and results, the lookup of LSQ producers by older-load sets, and the plan of the binary64 conversions. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -135,3 +135,19 @@ The architecture was reviewed before design work against the requirements alone,
      - low
      - The manual states that the LSQ writes the data of a 64-bit load with zeros in bits 127:64 and that a 64-bit store leaves with zeros there.
      - ``top_lsq_lookup`` (64- and 128-bit loads) and the assertion of vdf_lsq on the data of a 64-bit store
+   * - A constant for every source exponent of the binary64 conversions (2,046 binary and about 710 decimal exponents, about 36 digits each) needs about 400 kbits against the 24 kbits of the specification.
+     - high
+     - The exponent is split. A coarse part indexes 65 constants (binary64 to decimal64) or 49 constants (decimal64 to binary64), and the fine part is applied exactly, as a binary shift of the significand ahead of the shared BID decoder or as a digit shift of the coefficient. The product takes three 34-by-17-digit passes.
+     - ``make bin-search`` (every coarse and fine exponent of both directions, and the table bits), ``top_bin_exponents`` (every binary exponent and every decimal exponent through the RTL), ``make accuracy`` and ``make synth-vdf_bin``
+   * - Decimal64 3E-324 under roundTiesToEven is 0.607 times 2^-1074 and must give 0x0000000000000001. With the subnormal unit at the least significant bit of N and the fraction folded into sticky, N is 0 and the result is +0, and 8E-324 gives 0x1 instead of 0x2.
+     - high
+     - N always has at least 55 significant bits, and vdf_round chooses the rounding position after it has found the leading one of N, taking the round bit and sticky from the bits below that position.
+     - ``top_bin_subnormal`` (at and between the binary64 subnormal values, in every direction), ``top_bin_directed`` and ``unit_round``
+   * - A decimal128 BID add entering vdf_round in cycle t encodes in t+1 and t+2, and a binary64 result entering in t+1 that converted N before rounding would use the encoder in the same cycles although their entry and exit cycles differ.
+     - high
+     - A binary64 result uses the encoder in the same stages, relative to its entry, as a decimal128 BID result and rounds and packs in a fourth stage, so the entry booking alone keeps the encoder free.
+     - ``top_bin_encoder`` (binary64 results one cycle after decimal128 BID results and after decimal128 to-integer conversions, both checked), ``unit_round`` and the encoder assertions of vdf_round
+   * - The bit length of N depends on the value and not only on the exponent and coefficient length (c = 1000 and c = 9999 at q = 0 give N of different lengths for one scale, and a 16-digit coefficient at q = -323 gives a subnormal or a normal result).
+     - high
+     - As for the subnormal case, the leading one of the converted N sets the exponent and the rounding position.
+     - ``top_bin_length`` (every coefficient length and the normal and subnormal boundary) and ``unit_round``

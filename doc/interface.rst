@@ -155,7 +155,7 @@ Ports
    * - ``o_opc_int``
      - out
      - 64
-     - integer result of compare, to-integer conversion and status read, also when the operation traps, and zero for other operations
+     - integer result of compare, to-integer conversion, conversion to binary64 and status read, also when the operation traps, and zero for other operations
    * - ``o_ldc_valid``
      - out
      - 1
@@ -472,7 +472,7 @@ A conversion to binary64 rounds to 53 significant bits. Tininess is detected bef
      - the same quiet NaN
      - invalid
 
-A decimal payload is read as the standard says, so a payload of 10^15 or more (or a non-canonical declet) is read as its standard value, and every decimal64 payload fits the 51 bits. Examples under roundTiesToEven: 3E-324 gives 0x0000000000000001 with underflow and inexact, 8E-324 gives 0x0000000000000002, 2.2250738585072011E-308 gives 0x000FFFFFFFFFFFFF with underflow and inexact, 2.2250738585072014E-308 gives 0x0010000000000000 with inexact and no underflow because it is not tiny, and 1E+309 gives 0x7FF0000000000000 with overflow and inexact.
+A decimal payload is read as the section on registers states (a payload above 10^15-1 reads as zero), so every decimal64 payload fits the 51 bits. Examples under roundTiesToEven: 3E-324 gives 0x0000000000000001 with underflow and inexact, 8E-324 gives 0x0000000000000002, 2.225073858507201E-308 gives 0x000FFFFFFFFFFFFF with underflow and inexact, and under roundTowardPositive 0x0010000000000000, still with underflow because tininess is detected before rounding, 2.225073858507202E-308 gives 0x0010000000000001 with inexact only, and 1E+309 gives 0x7FF0000000000000 with overflow and inexact.
 
 Packed decimal
 ~~~~~~~~~~~~~~
@@ -650,9 +650,9 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - 1 after its data
      - 1 after its data
 
-A remainder whose integer quotient has more than 16 digits (decimal64) or 34 digits (decimal128) takes one more cycle in vdf_div for each further digit, up to 789 and 12,327 cycles at the largest exponent difference, so the divide figures hold for a remainder only up to that quotient length. Conversions take the figure of their result format, conversions to an integer take the decimal128 figure whatever their format, and an illegal operation takes the decimal64 figure of the add pipe. A decimal128 BID operation with two or three register sources adds one or two cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 15 cycles in decimal64 and 14 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
+A remainder whose integer quotient has more than 16 digits (decimal64) or 34 digits (decimal128) takes one more cycle in vdf_div for each further digit, up to 789 and 12,327 cycles at the largest exponent difference, so the divide figures hold for a remainder only up to that quotient length. Conversions take the figure of their result format, conversions to an integer take the decimal128 figure whatever their format, and an illegal operation takes the decimal64 figure of the add pipe. A decimal128 BID operation with two or three register sources adds one or two cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 21 cycles in decimal64 and 20 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
-An elementary operation books the multiplier cycles of its borrowed passes when it issues, and the round slot of its result 14 cycles before it asks for it, so neither its passes nor its result wait. A special argument, and exp of a decimal128 argument below 10^-20 in magnitude, ask too early for this and wait for a free round slot like a divide result. Under any traffic an elementary operation takes at most these cycles in vdf_elem.
+An elementary operation books the multiplier cycles of its borrowed passes when it issues, and the round slot of its result 20 cycles before it asks for it, so neither its passes nor its result wait. A special argument, and exp of a decimal128 argument below 10^-20 in magnitude, ask too early for this and wait for a free round slot like a divide result. Under any traffic an elementary operation takes at most these cycles in vdf_elem.
 
 .. list-table::
    :header-rows: 1

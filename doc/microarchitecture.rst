@@ -130,7 +130,7 @@ The head issues when all of these hold:
 
 Issue allocates the CB entry in the same cycle (``o_alloc_*``, with the index ``i_cb_tail`` recorded in ``ctl.cb_idx``) and registers the operation towards vdf_unpack.
 
-An undefined opcode, format or rounding encoding, and a status write whose new rounding-mode field is above 4, complete as an illegal operation. It reads no source, passes through vdf_add in the decimal64 timing class, and allocates a CB entry of kind none that writes nothing and always traps.
+An undefined opcode, format or rounding encoding, a binary64 conversion with a decimal128 format, and a status write whose new rounding-mode field is above 4, complete as an illegal operation. It reads no source, passes through vdf_add in the decimal64 timing class, and allocates a CB entry of kind none that writes nothing and always traps.
 
 The dynamic rounding direction is replaced at issue by the status-register field. A status read carries the status register in ``ctl.imm``.
 
@@ -173,12 +173,12 @@ vdf_issue also reads ``i_mem_valid``, ``i_mem_store`` and ``i_mem_tag`` from the
 Decimal128 BID sources
 ~~~~~~~~~~~~~~~~~~~~~~
 
-vdf_unpack has one 113-bit binary-to-BCD converter. A decimal128 BID operation with n used sources spends n cycles in the issue stage. In each cycle the issue register presents the operation with ``o_iss_bid_en`` set and ``o_iss_bid_sel`` naming the source the converter takes, and ``o_iss_valid`` is set only in the last one. A stall, such as the hold behind a status write, can separate these cycles, and vdf_unpack keeps the earlier conversions until the last one arrives. All latencies count from that last cycle. The integer-to-decimal conversions use the converter for the integer operand (``o_iss_bid_sel`` 0) in their one cycle.
+vdf_unpack has one 113-bit binary-to-BCD converter. A decimal128 BID operation with n used sources spends n cycles in the issue stage. In each cycle the issue register presents the operation with ``o_iss_bid_en`` set and ``o_iss_bid_sel`` naming the source the converter takes, and ``o_iss_valid`` is set only in the last one. A stall, such as the hold behind a status write, can separate these cycles, and vdf_unpack keeps the earlier conversions until the last one arrives. All latencies count from that last cycle. The integer-to-decimal conversions and the binary64-to-decimal64 conversion use the converter for the integer operand (``o_iss_bid_sel`` 0) in their one cycle.
 
 Reservation table
 ~~~~~~~~~~~~~~~~~
 
-The table books, for each future cycle up to ``RSV_HORIZON`` (21), the round entry, the round exit, the holding-line arrival of vdf_add, the multiplier array input and the multiplier exit. Two further rows hold the array input and multiplier exit cycles that the elementary operation in flight may use for its borrowed passes. The round latency ``RL`` is 2 or 3 cycles by timing class.
+The table books, for each future cycle up to ``RSV_HORIZON`` (25), the round entry, the round exit, the holding-line arrival of vdf_add, the multiplier array input and the multiplier exit. Two further rows hold the array input and multiplier exit cycles that the elementary operation in flight may use for its borrowed passes. The round latency ``RL`` is 2 or 3 cycles by timing class, and 4 for a binary64 result.
 
 .. list-table::
    :header-rows: 1
@@ -191,12 +191,14 @@ The table books, for each future cycle up to ``RSV_HORIZON`` (21), the round ent
      - array input t+3 (and t+4 for decimal128), multiplier exit and entry E (t+11 or t+13), exit E+RL
    * - conversion
      - entry E = t+6, exit E+RL
+   * - binary64 conversion
+     - array input t+5, t+6 and t+7, multiplier exit t+13, t+14 and t+15, entry t+18, exit t+20 (to decimal64) or t+22 (to binary64)
    * - divide
      - none at issue, with one operation in flight
    * - elementary
      - pass rows: array input t+6+i and multiplier exit t+14+i for each pass slot i of its function and format, with one operation in flight
    * - announced result (``o_announce`` in cycle a)
-     - entry a+15 and exit a+15+RL
+     - entry a+21 and exit a+21+RL
    * - late result (divide, or elementary without announcement)
      - entry c+1 and exit c+1+RL for a grant in cycle c
    * - borrowed pass
@@ -218,15 +220,17 @@ The table books, for each future cycle up to ``RSV_HORIZON`` (21), the round ent
      - 0
      - 0
 
-A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can therefore wait until t+6 (a decimal64 multiply is held back only from t+3 to t+5). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
+A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. An elementary operation issues only when the multiplier rows are free in the cycles of its own pass slots, which a conversion issued in the cycle before it can hold, so it waits at most one cycle for them. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can wait until t+6 (a decimal64 multiply is held back only from t+3 to t+5). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, and a conversion issued before it has been checked against its pass slots, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
 
-An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply at the IQ head, and a refused one stops multiplies from issuing until it is granted. At the top level no borrow request is refused.
+vdf_bin presents its three passes to vdf_mul in the second, third and fourth cycles after its ``i_valid`` and receives each product eight cycles later, with no request and no grant. A binary64 conversion therefore issues only when its three array inputs and three multiplier exits are free in the multiplier rows and in the pass rows, its entry and exit are free, and no borrow request is refused. A conversion that reaches the IQ head in the three cycles after an elementary operation issues in cycle t can wait until t+4. Conversions issue at most one every three cycles, and an independent stream of them issues exactly one every three, because the exits of two conversions three or more cycles apart never meet. A flush does not release the bookings of a conversion, and its cycles go unused.
 
-All bookings of an operation are made in its issue cycle, which for a decimal128 BID operation is the last of its issue cycles, so issue bookings reach at most entry 13 and exit 16 cycles ahead.
+An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply or a binary64 conversion at the IQ head, and a refused one stops both from issuing until it is granted. At the top level no borrow request is refused.
 
-vdf_elem announces its result request 14 cycles ahead (``ELEM_LEAD``) on ``o_announce``, with the format on ``o_req_d128``, which holds the operation's format from ``i_valid`` on. vdf_issue books the pair in the announcement cycle, from the unregistered announcement. Its entry lies 15 cycles ahead and its exit at least 17, beyond every slot that issue books in that cycle or has booked before. A late booking of the divider made in the same cycle or earlier finds a free pair no further than entry 14 and exit 16, because only issue bookings lie beyond its own request, and the elementary unit has no second operation that could have booked further out. The announced pair is therefore always free, which an assertion checks, and the request finds its grant due in the cycle it rises. A covering flush from the announcement to the grant releases the pair, and the announcement and request registers of vdf_elem are cleared by the flush as well as gated by it.
+All bookings of an operation are made in its issue cycle, which for a decimal128 BID operation is the last of its issue cycles, so issue bookings reach at most entry 18 and exit 22 cycles ahead (``RSV_ISSUE_REACH``, set by the decimal64-to-binary64 conversion).
 
-A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 12 and exit 15, and at most one other late or announced booking lies further out, so the wait is at most 15 cycles for a decimal64 result and 14 for a decimal128 one. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair. The release only clears the pair of the flushed result, and a booking made in the same cycle never uses it, because it saw the pair taken.
+vdf_elem announces its result request 20 cycles ahead (``ELEM_LEAD``) on ``o_announce``, with the format on ``o_req_d128``, which holds the operation's format from ``i_valid`` on. vdf_issue books the pair in the announcement cycle, from the unregistered announcement. Its entry lies 21 cycles ahead and its exit at least 23, beyond every slot that issue books in that cycle or has booked before. A late booking of the divider made in the same cycle or earlier finds a free pair no further than entry 20 and exit 22, because only issue bookings lie beyond its own request, and the elementary unit has no second operation that could have booked further out. The announced pair is therefore always free, which an assertion checks, and the request finds its grant due in the cycle it rises. A covering flush from the announcement to the grant releases the pair, and the announcement and request registers of vdf_elem are cleared by the flush as well as gated by it.
+
+A late result without an announcement whose pair is free is granted in the cycle it asks, and the divider is served first when both units ask in one cycle. A late result that finds no free pair has the first free pair booked for it, and issue stalls for that one cycle so that the two bookings cannot meet. Issue bookings then reach at most entry 17 and exit 21, and at most one other late or announced booking lies further out, so the wait is at most 21 cycles for a decimal64 result and 20 for a decimal128 one. The farthest such pair (entry 22 and exit 24 for decimal64) is the last that ``RSV_HORIZON`` holds. A flush that covers a divide or elementary result waiting for a booked pair, announced or not, releases the pair. The release only clears the pair of the flushed result, and a booking made in the same cycle never uses it, because it saw the pair taken.
 
 vdf_unpack
 ----------
@@ -256,6 +260,51 @@ A lane that takes its coefficient from the shared converter reports it on ``o_wi
 Every converter (vdf_bid_to_bcd) takes two cycles. In the first, each set bit k adds the BCD digits of 2^k into a binary sum for every decimal position, with no carry between positions, and the sums are registered. In the second, each sum is split at bit 5, and both parts are read in BCD from 32-entry tables (32 times the high part, and the low part). The digits that fall on each position add up to at most 39, one fold by ten leaves each position at most 12, and a decimal carry chain across the full width gives the result.
 
 The select of the shared converter and the operand it picks come from the input ports, with the last source in the same cycle as the operation, so they cannot be registered in front of the converter without a third cycle. The first cycle therefore holds only the select and the column sums, and every fold is in the second.
+
+Binary64 sources
+~~~~~~~~~~~~~~~~
+
+The conversion from binary64 (opcode 2C) has no register source. Its binary64 image arrives in the immediate field of the control, and lane a delivers it as an operand whose value is exactly ``coef`` times 2 to the power ``exp``. The exponent of a finite value is split as e = 32c + f with f from 0 to 31, where e is the exponent of the last significand bit (the biased exponent less 1075, and -1074 for a subnormal). The 53-bit significand is shifted left by f, which leaves it below 2^84 (26 digits), and the exponent keeps the multiple of 32, from -1088 to 960, for vdf_bin to index its constant table.
+
+.. list-table:: Lane a for a binary64 source
+   :header-rows: 1
+
+   * - Source
+     - ``cls``
+     - ``exp``
+     - ``coef``
+   * - finite nonzero, significand m and exponent 32c + f
+     - finite
+     - 32c
+     - m * 2^f in BCD
+   * - zero
+     - zero
+     - 0
+     - 0
+   * - infinity
+     - infinity
+     - 0
+     - 0
+   * - NaN, quiet bit set or clear
+     - quiet or signaling NaN
+     - 0
+     - bits 50:0 as an integer in BCD
+
+The sign is bit 63 in every case, and ``noncanon`` is 0. Lanes b and c decode their register images as for every other operation.
+
+The shifted significand, or the NaN payload, goes through the shared 113-bit converter in the operation's one issue cycle, as the integer of a from-integer conversion does (``o_iss_bid_sel`` 0). The shift works on the immediate, which comes from the issue register, beside the source select of the converter, and its result enters the integer select, so the path into the column sums gains one 2:1 multiplexer. The shift amount is the low five bits of the biased exponent plus 13, taken modulo 32. The shifter applies the offset of 13 first and the five bits as five fixed stages, and a final select takes the result 32 bits lower when the sum wraps. A subnormal reads its biased exponent as 1. Its bit-0 stage therefore comes last and its hidden bit is cleared after the shift, where a subnormal always leaves it, so the zero-exponent detect stays beside the shift stages.
+
+An assertion checks that the coefficient of a binary64 source has no digit above the 26th. The checks on the integer conversions (the converter is enabled with select 0, every digit is below ten) cover the binary64 source as well.
+
+.. list-table:: vdf_unpack sub-modules, binary64 additions
+   :header-rows: 1
+
+   * - Module
+     - Addition
+   * - vdf_unpack_lane
+     - class, sign and coarse exponent of a binary64 image (lane a only)
+   * - vdf_unpack_convert
+     - fine shift of the binary64 significand and payload select ahead of the 113-bit converter
 
 vdf_add and the holding line
 ----------------------------
@@ -438,7 +487,31 @@ A NaN source gives the first signaling NaN in the order a, b, c, quieted, or els
 Borrowed passes
 ~~~~~~~~~~~~~~~
 
-A pass that enters in cycle s runs through the array like a decimal64 multiply and waits in four registers, so ``o_pass_prod`` holds the exact 51-digit product in s+8. It takes no rounding and no CB entry.
+vdf_mul takes borrowed passes from vdf_elem and from vdf_bin. One multiplexer picks the pass in front of the array, and the pass runs through the array like a decimal64 multiply. Its owner travels with it in the kind field of the record beside the array (``KIND_BIN`` for vdf_bin). Behind the array the product waits in four registers, with one valid bit per owner, so the exact 51-digit product is on ``o_pass_prod`` in s+8 for a pass that enters in cycle s. A pass takes no rounding and no CB entry.
+
+.. list-table:: Borrowed-pass ports of vdf_mul
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_pass_valid``, ``i_pass``
+     - in
+     - pass of vdf_elem
+   * - ``i_bin_pass_valid``, ``i_bin_pass``
+     - in
+     - pass of vdf_bin
+   * - ``o_pass_valid``
+     - out
+     - product of a vdf_elem pass, registered
+   * - ``o_bin_pass_valid``
+     - out
+     - product of a vdf_bin pass, registered
+   * - ``o_pass_prod``
+     - out
+     - product of either owner, registered
+
+The reservation table keeps the two owners apart and away from multiplies. Assertions check that the two pass inputs are never valid together, that neither meets a multiply in its array input cycle or the second array cycle of a decimal128 operation, and that no product meets a rounding record at the output. A flush removes a pass of either owner on every stage, as for a multiply.
 
 Flush
 ~~~~~
@@ -909,7 +982,7 @@ Figures in parentheses are for decimal128. Exp with ``|x| < 1`` needs no pass an
 
 Every refused borrow request and every cycle without a grant adds one cycle. At the top level no borrow request is refused, so the passes keep the cycles above under any traffic.
 
-The result request is announced on ``o_announce`` ``ELEM_LEAD`` (14) cycles before ``o_req`` rises. The announcement leaves its register in the cycle after the digit step that lies 11 steps before the last one. A logarithm whose products are still due in that step is not announced, because it may drain, but at the top level its products have returned long before. vdf_issue books the round pair for the announced request at once, and the request is granted in the cycle it rises. Special arguments, and exp of a decimal128 argument below 10^-20 in magnitude (adjusted exponent -21 or less), request too early to be announced and take the late path, which waits at most 15 cycles in decimal64 and 14 in decimal128.
+The result request is announced on ``o_announce`` ``ELEM_LEAD`` (20) cycles before ``o_req`` rises. The announcement leaves its register in the cycle after the digit step that lies 17 steps before the last one. A logarithm whose products are still due in that step is not announced, because it may drain, but at the top level its products have returned long before. vdf_issue books the round pair for the announced request at once, and the request is granted in the cycle it rises. Special arguments, and exp of a decimal128 argument below 10^-20 in magnitude (adjusted exponent -21 or less), request too early to be announced and take the late path, which waits at most 21 cycles in decimal64 and 20 in decimal128.
 
 .. list-table:: Worst cycles in vdf_elem under any traffic (schedule with immediate grants, plus the wait for a round pair on the late path)
    :header-rows: 1
@@ -928,10 +1001,10 @@ The result request is announced on ``o_announce`` ``ELEM_LEAD`` (14) cycles befo
      - 61
    * - exp with ``|x|`` below 10^-20
      -
-     - 6 + 14 = 20
+     - 6 + 20 = 26
    * - special arguments
-     - 3 + 15 = 18
-     - 3 + 14 = 17
+     - 3 + 21 = 24
+     - 3 + 20 = 23
 
 Flush and request
 ~~~~~~~~~~~~~~~~~
@@ -1476,6 +1549,244 @@ Every conversion except the two to-integer conversions takes the class of its re
 
 A decimal128 BID source adds the usual issue cycle per register source beyond the first, which affects only from-packed in format 3.
 
+vdf_bin
+-------
+
+vdf_bin converts between binary64 and decimal64 with one exact product, the source coefficient times a scaled constant from a table, and hands vdf_round a rounding record that holds enough digits and a sticky bit to be rounded correctly in every direction. The product is formed on three borrowed passes of the vdf_mul array. The unit has no sequencer. Each stage register holds at most one conversion, and a conversion enters at most every third cycle, which the booking of its passes guarantees and an assertion checks. Its record reaches the output register 15 cycles (``BIN_LAT``) after ``i_valid``.
+
+Stages
+~~~~~~
+
+Cycles count from the input cycle ``u``, in which ``i_valid`` presents the unpacked operand.
+
+.. list-table:: vdf_bin stages
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+     - Registered at the end of the cycle
+   * - u
+     - decimal digit count, table indexes, operand and its digit shift
+     - operand (26 digits), shift, both table indexes, operation fields
+   * - u+1
+     - digit shift of the operand into 34 digits, both tables read, constant select
+     - pass register (tag, operand, low constant slice), upper constant slices
+   * - u+2 to u+4
+     - passes 0, 1 and 2 on ``o_pass``
+     - next constant slice into the pass register
+   * - u+10
+     - product 0 on ``i_pass_prod``
+     - its digits 17 to 50
+   * - u+11
+     - product 1 added
+     - digits 17 to 67 of P
+   * - u+12
+     - product 2 added
+     - digits 19 to 80 of P
+   * - u+13
+     - leading digit, sticky bits
+     - digits 30 to 80 of P, leading-digit offset, sticky
+   * - u+14
+     - window or N, exponent, rounding record
+     - output register
+   * - u+15
+     - ``o_valid`` and ``o_rnd``
+     -
+
+The fields that the record needs (``bin_meta_t`` of ``vdf_bin_pkg``: routing fields, direction, sign, class, fine part and table scale) travel in a shift register beside the datapath. The datapath registers load in every cycle without an enable, except the operand and tag of the pass register, which hold for the three passes.
+
+Operand and table index
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both directions compute P = M' * K+, where K+ is a ``BIN_CONST_DIGITS`` (KD, 48) digit constant rounded up, with the table scale that goes with it. The two tables are generated modules (``vdf_bin_b2d_rom``, ``vdf_bin_d2b_rom``) and are described in the section on the binary64 conversion numerics.
+
+.. list-table:: Operand M' and table index
+   :header-rows: 1
+
+   * - Direction
+     - M'
+     - Index
+     - Scale
+   * - binary64 to decimal64
+     - the coefficient of lane a, m * 2^f (below 10^26), unshifted
+     - exp / 32 + 34
+     - d
+   * - decimal64 to binary64
+     - C * 10^(18 - len + f), 18 + f digits
+     - c
+     - b
+
+For decimal64 to binary64, len is the number of significant digits of C, and the exponent of the leading digit less its minimum, q + len - 1 + 398, is split into 16c + f. The shift of 2 to 33 digits is applied in cycle u+1 by a digit barrel shifter.
+
+Passes and accumulation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Pass k presents the operand as ``o_pass.a`` and constant digits 17k to 17k+16 as ``o_pass.b``, with digits above KD at zero, in cycle u+2+k. vdf_mul returns the 51-digit product p_k eight cycles later, and
+
+P = p0 + p1 * 10^17 + p2 * 10^34.
+
+Digits 0 to 16 of P are those of p0 and are not read, so only digits 17 to 50 of p0 are kept. In u+11 a 34-digit adder (vdf_bcd_add) adds them to the low 34 digits of p1, and the top 17 digits of p1 take the carry by carry select from a compound incrementer (vdf_mul_compound). In u+12 p2 is added to digits 34 and up in the same way. Each stage therefore holds one 34-digit carry chain followed by a multiplexer. Two products of a 34-digit and a 17-digit number sum to less than 10^51, so neither sum carries out of its top slice, and an assertion checks that P has no digit above 80.
+
+Extraction
+~~~~~~~~~~
+
+For binary64 to decimal64 the leading digit L of P lies between KD-1 and KD+25, because the coefficient is nonzero and below 10^26 and K+ has exactly KD digits. The record takes the 18-digit window of digits L-17 to L as its coefficient, with exponent d + L - 17. Its sticky bit is set by a nonzero digit from 27 to L-18. Digits 0 to 26 hold the error of the rounded-up constant and are never read. The record has kind decimal and preferred exponent 0, so vdf_round gives an exact result the exponent closest to 0.
+
+For decimal64 to binary64 the record holds N, digits KD to KD+32 of P, as its coefficient, with exponent b and kind binary. Its sticky bit is set by a nonzero digit from 19+f to KD-1, and the digits below 19+f are not read. vdf_round reads the record as (N + phi) * 2^b, where phi lies below 1 and is nonzero when sticky is set. N is at least 5 * 10^16, above 2^55.
+
+The leading digit and both sticky ranges are found in u+13 from prefix ORs of the nonzero digits, and the window is shifted out in u+14.
+
+Special values
+~~~~~~~~~~~~~~
+
+.. list-table:: Records of special sources
+   :header-rows: 1
+
+   * - Source
+     - Record
+   * - zero
+     - class zero with the source sign, coefficient 0, exponent 0
+   * - infinity
+     - class infinity with the source sign
+   * - quiet NaN
+     - class quiet NaN with the source sign, the payload as coefficient when it is below 10^15 and 0 otherwise
+   * - signaling NaN
+     - as a quiet NaN with class signaling NaN and invalid set in ``flags``
+
+A NaN takes the datapath like a number. Its payload is the operand and the constant is 10^KD, which lies in the third slice, so the payload returns as N. A zero or infinity has operand 0. vdf_round quiets a signaling NaN. A non-canonical decimal64 source arrives decoded by vdf_unpack, so vdf_bin sees the value that the standard gives it.
+
+Flush
+~~~~~
+
+Every stage register drops a conversion whose tag is younger than the flush tag (``flushed`` of ``vdf_pkg``). A dropped conversion asks for no further pass and produces no record, and its booked cycles go unused. vdf_mul applies the same test to the pass in each of its stages, so the products of a flushed conversion are dropped there. A product therefore arrives exactly in the cycles in which vdf_bin holds a conversion in stages u+10 to u+12, and an assertion checks both directions. A record on the output register in the flush cycle is removed by vdf_round.
+
+Binary64 conversion numerics
+----------------------------
+
+Both conversions multiply the exact source coefficient by a decimal constant that is rounded up, and hand vdf_round a record that is correct for every rounding direction. The constant is chosen by a coarse part of the exponent, and the fine part is applied exactly before the product. The constants have KD = 48 digits (``BIN_CONST_DIGITS``), so the product takes three passes of vdf_mul, with constant digits 0 to 16, 17 to 33 and 34 to 47. The tables are generated by ``rtl/gen_vdf_bin_rom.py`` from the parameters of ``vdf_bin_pkg``.
+
+Exponent split
+~~~~~~~~~~~~~~
+
+A finite binary64 source is x = m 2^e with m < 2^53 and e from -1074 to 971. The exponent is split into e = 32c + f with f from 0 to 31, and vdf_unpack forms the coefficient C = m 2^f, which is below 2^84 and so has at most 26 digits. A finite decimal64 source is x = C 10^q with C of len digits. Its leading-digit exponent e10 = q + len - 1 lies from -398 to 384, and e10 + 398 is split into 16c + f with f from 0 to 15. The coefficient is shifted to M' = C 10^(18 - len + f), which has 18 + f digits, so x = M' 10^g with g = 16c - 415.
+
+.. list-table:: Exponent split and tables
+   :header-rows: 1
+
+   * - Direction
+     - Coarse part
+     - Fine part
+     - Entries
+     - Constant K+
+     - Scale
+   * - binary64 to decimal64
+     - c from -34 to 30, index c + 34
+     - binary shift of m by f, 0 to 31
+     - 65
+     - floor(2^(32c) / 10^d) + 1
+     - d = floor(log10 2^(32c)) - 47, from -375 to 241
+   * - decimal64 to binary64
+     - c from 0 to 48
+     - decimal shift of C to 18 + f digits, f 0 to 15
+     - 49
+     - floor(10^(g+48) / 2^b) + 1
+     - b = floor(g log2 10) + 1, from -1378 to 1173
+
+The floor in a binary64 to decimal64 constant has exactly 48 digits, and a decimal64 to binary64 constant lies in (5 10^47, 10^48). An entry holds the constant in BCD and the scale as a 12-bit signed number (``BIN_SCALE_W``), 204 bits in all, so the tables hold 13,260 and 9,996 bits (23,256 bits together). The generator checks the digit counts, the direction of rounding and the scale range.
+
+Product error
+~~~~~~~~~~~~~
+
+Every constant is rounded up, K+ = floor(A) + 1 for the exact constant A, so 0 < K+ - A <= 1. The product P = C K+ therefore lies above the exact scaled value X' = C A by at most the coefficient itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - Exact scaled value X'
+     - P - X'
+     - Digits ignored below the record
+   * - binary64 to decimal64
+     - x / 10^d
+     - in (0, C], C < 2^84 < 1.94e25
+     - 0 to 26
+   * - decimal64 to binary64
+     - x 10^48 / 2^b
+     - in (0, M'], M' < 10^(18+f)
+     - 0 to 18 + f
+
+A binary64 to decimal64 record is the 18 digits of P from its leading digit, with a sticky bit for the nonzero digits between digit 27 and the window. A decimal64 to binary64 record is N = floor(P / 10^48), at least 5e16 and so at least 56 bits, with a sticky bit for digits 19 + f to 47.
+
+Threshold rule
+~~~~~~~~~~~~~~
+
+Let P_t be P with the ignored digits cleared, which is the value the record describes. With T ignored digits and an error bound E, P_t - X' lies in (-10^T, E], and both E and 10^T stay below the threshold D of the direction:
+
+* binary64 to decimal64: D = 1.1e27 in units of P
+* decimal64 to binary64: D = 1.1 10^(19+f) in units of P
+
+The rounding boundaries form a grid. In binary64 to decimal64 the grid is every multiple of 50u, where u is the unit of the 18th significant digit of x, and it holds the 16-digit values and their midpoints. In decimal64 to binary64 it is every multiple of h, half a binary64 ulp of the binade of x (2^-1075 in the subnormal range), and it holds the binary64 values and their midpoints. In units of P a grid step is a multiple of 10^27 in the first direction and a multiple of 10^48, at least two units of N, in the second, so P_t and the grid share the digits that the record keeps.
+
+The record is correctly rounded in every direction when every source whose value is not on the grid lies at least D from it.
+
+* A source on the grid has X' on a multiple of 10^T, and P lies less than 10^T above it, so P_t = X'. The record is exact, with sticky clear, and vdf_round sees the exact value or the exact midpoint.
+* Any other source has no grid point within D of X', so P_t lies in the same open interval between two grid points as X'. P_t is not on the grid, so the record shows a nonzero digit below the rounding position or sets sticky, and every rounding direction gives the result of x.
+
+In binary64 to decimal64 the window is aligned on the leading digit of P rather than of X'. Every power of ten is on the grid, so P_t and X' lie in the same decade, and the two alignments agree.
+
+Search
+~~~~~~
+
+``make bin-search`` runs ``dv/bin_search/search_bin.py``, which proves the rule for every source. It splits the sources into ranges over which the coarse and fine exponents and the grid step are fixed. A binary64 range is one exponent e (at e = -1074, one significand length from 1 to 53 bits) and one decade of x. A decimal64 range is one exponent q, one coefficient length and one binade of x. Over a range the scaled distance to the grid is ||m alpha|| for the source coefficient m and a rational alpha (2^e / 50u, or 10^q / h), where ||y|| is the distance of y to the nearest integer.
+
+For 1 <= m <= M the smallest nonzero ||m alpha|| is reached at the largest convergent denominator of alpha that does not exceed M, when the reduced denominator of alpha exceeds M. Otherwise every source off the grid is at least one over that denominator away. The search takes M as the largest coefficient of the range, converts the bound into units of P and compares it with D in exact rational arithmetic. It also checks that P - X' and 10^T stay below D and that the grid steps are whole multiples of the kept digits, as the rule needs. It fails when any range falls short.
+
+The continued-fraction bound is checked against a direct scan. Every source of the 172 shortest ranges (subnormal significands of up to 14 bits and decimal coefficients of up to 4 digits at nine exponents) is at least the bound away from the grid, and for the constants of 82 ranges spread over both directions the bound equals the scanned minimum over 1 <= m <= 2^15. The check runs ahead of every search.
+
+.. list-table:: Search results (``make bin-search``)
+   :header-rows: 1
+
+   * - Direction
+     - Ranges
+     - Worst margin (bound / D)
+     - Worst range
+     - KD needed
+   * - binary64 to decimal64
+     - 2,729
+     - 30.2
+     - e = -704, x near 10^-197
+     - 47
+   * - decimal64 to binary64
+     - 52,966
+     - 8.4e11
+     - q = -165, 16 digits, x near 2^-497
+     - 37
+
+Each distance scales by ten per constant digit while the thresholds stay, so the worst margin gives the smallest constant width. Binary64 to decimal64 sets it at 47 digits, and 48 digits leave a factor of 30. Any width from 35 to 51 digits takes three passes. At 47 digits the tables would hold 22,800 bits. The search runs in about 12 s on two processes, the check included (``make bin-search``).
+
+Committed worst cases
+~~~~~~~~~~~~~~~~~~~~~
+
+The search writes the sources closest to the grid that it finds to ``dv/tests/cases/bin_worst.txt``, 40 for each direction, as directed test cases. They are taken from the convergent denominators of each range, their multiples inside the range and their sums with the previous denominator. Each is checked to be a valid binary64 image or a canonical decimal64 value, and its product is formed with the committed constant to confirm that the record and the exact value lie between the same grid points. A line holds ``b2d`` and the 16 hexadecimal digits of a binary64 image, or ``d2b`` and a decimal64 value as coefficient, ``E`` and exponent. Signs are left to the test.
+
+.. list-table:: Committed worst cases (``make bin-search``)
+   :header-rows: 1
+
+   * - Direction
+     - Closest source
+     - Distance / D
+     - Farthest of the 40
+   * - binary64 to decimal64
+     - 0x1733E07D2C0CB1E9
+     - 90.7
+     - 9,178
+   * - decimal64 to binary64
+     - 3743626360493413E-165
+     - 8.4e11
+     - 7.7e12
+
+The candidates are not proven to be the closest sources of their ranges, so the binary64 to decimal64 list starts at 90.7 while the bound of its range is 30.2.
+
 vdf_round
 ---------
 
@@ -1573,6 +1884,80 @@ The two rounding record fields added for these results are listed below.
      - a to-integer conversion gives an unsigned result
    * - ``packed_high``
      - a to-packed conversion gives the high register
+
+Binary64 results
+~~~~~~~~~~~~~~~~
+
+A record of kind ``KIND_BIN`` carries the value (N + phi) * 2^exp, where N is the BCD integer in ``coef`` and ``sticky`` is set when the fraction phi, which lies in [0, 1), is nonzero. N is at least 2^53 and below 2^110. vdf_round rounds the value to binary64 in the record's direction and reports the image as an integer result (kind ``KIND_INT``, the image in data bits 63:0 and zeros above). The result leaves 4 cycles after entry, one cycle after a decimal128 result.
+
+.. list-table:: vdf_round stages of a binary64 result
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - N placed in ``kept`` without alignment, biased exponent exp + 1023
+   * - 2
+     - N loaded into the BCD-to-binary encoder, subnormal shift and tininess bound from the exponent
+   * - 3
+     - binary N (110 bits) registered from the encoder's combining sum
+   * - 4
+     - leading one, rounding position, shift, 53-bit increment, overflow and underflow, flags and trap, packing
+
+The stage registers of ``vdf_round_bin`` are listed below. The output register is the one shared by every result of vdf_round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Stage
+     - Contents
+   * - ``pending_r``
+     - 2
+     - tag, destination, flags, trap enables, direction, sign, class, record sticky, ``bexp``, ``tiny_limit``, ``sub_shift``
+   * - ``final_r``
+     - 3
+     - the same record
+   * - ``number_r``
+     - 3
+     - binary N
+
+Leading one and rounding position
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The leading one L of N is found in 16 groups of 8 bits, and the unbiased exponent of the value is E = exp + L. A result with E of -1022 or more is normal. N is shifted left by 127 - L, so that the 53 bits from the leading one form the significand, the next bit is the round bit and every bit below it goes into sticky.
+
+The position of 2^-1074 depends only on the exponent, so the subnormal path is prepared in stage 2. ``sub_shift`` is -1075 - exp and ``tiny_limit`` is -1022 - exp, both saturated to the 128-bit search span. In stage 4, N is shifted right by ``sub_shift`` and the bits below the round bit are masked into sticky, in parallel with the leading-one search. The result is tiny when L is below ``tiny_limit``, and the tiny flag then selects the subnormal significand, round bit and sticky. The subnormal position can lie above the top of N, in which case the round bit is 0 and N only sets sticky. Because N has at least 54 bits, the normal position always lies inside N.
+
+The record's own sticky is ORed into the sticky bit, so a value between two binary64 numbers is never taken for a midpoint.
+
+Rounding, overflow and underflow
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The round bit, the sticky bit and the last significand bit decide the 53-bit increment in the record's direction. A normal significand that carries out to 2^53 gives a zero fraction and the next exponent. A subnormal significand that reaches 2^52 becomes 2^-1022 (biased exponent 1), which the packing gets by taking the carry bit as the exponent field.
+
+The result overflows when its biased exponent after the carry reaches 2047. It is then infinity under roundTiesToEven, roundTiesToAway and a directed rounding toward the sign's infinity, and 0x7FEFFFFFFFFFFFFF with the sign otherwise, with overflow and inexact. A tiny result raises underflow and inexact when the round or sticky bit is set. The underflow trap is taken for every tiny result, exact or not, as for decimal results. Traps and causes follow the common order of vdf_round.
+
+.. list-table:: Special records
+   :header-rows: 1
+
+   * - Class
+     - Image
+   * - zero
+     - the sign in bit 63 and zeros below
+   * - infinity
+     - 0x7FF0000000000000 with the sign
+   * - quiet or signaling NaN
+     - the sign, an exponent field of all ones, bit 51 set and the binary value of the BCD payload in bits 50:0
+
+A signaling NaN arrives with invalid already set in the record's flags, and vdf_round adds no flag to a special record.
+
+Encoder sharing
+^^^^^^^^^^^^^^^
+
+A binary64 result loads the BCD-to-binary encoder in the cycle after its entry, as a decimal128 BID result and a to-integer conversion do, and reads the binary value in the cycle after that. Issue books one entry per cycle, so the encoder is never loaded by two results in one cycle, and its output always belongs to the record that loaded it in the cycle before. The rounding increment is not applied to the encoder for a binary64 record.
+
+The output register is written 2 cycles after entry by a decimal64 result, 3 cycles after entry by a decimal128 result and 4 cycles after entry by a binary64 result. The exit booking keeps these writers apart, and assertions check that the encoder has one load and the output register one writer per cycle. A flush removes a binary64 result from every stage, as for the other kinds.
 
 vdf_retire
 ----------

@@ -6,7 +6,7 @@ The RTL is checked against a reference model at three levels. A top-level testbe
 Reference model
 ---------------
 
-The reference model in ``dv/model`` is C code with its own arbitrary-precision decimal arithmetic. It was written from the interface manual and is called over DPI. ``make model-check`` compares it with Python's decimal module. The check takes its DPD table from the same source as the model (both from the standard), and it checks tininess of exact results through Python's Subnormal signal. It is not in CI, because it checks the model rather than the RTL, and the model changes seldom.
+The reference model in ``dv/model`` is C code with its own arbitrary-precision decimal arithmetic. It was written from the interface manual and is called over DPI. ``make model-check`` compares it with Python's decimal module. The binary64 conversions are checked against ``create_decimal_from_float`` of a 16-digit context with its flags, and against exact fractions rounded to binary64 in each direction by the check's own function, which ``float()`` confirms under roundTiesToEven. The check takes its DPD table from the same source as the model (both from the standard), and it checks tininess of exact results through Python's Subnormal signal. It is not in CI, because it checks the model rather than the RTL, and the model changes seldom.
 
 Top-level testbench
 -------------------
@@ -33,7 +33,7 @@ For operations younger than an operation that is expected to trap, the scoreboar
 Control and unit testbenches
 ----------------------------
 
-``dv/ctrl`` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the cases raised in the design review. vdf_unpack, vdf_round, vdf_mul, vdf_div and vdf_elem have unit testbenches in ``dv/unit``. Their expected values come from Python's decimal module and Python integers.
+``dv/ctrl`` tests vdf_issue, vdf_retire and vdf_lsq with modelled pipes, including the cases raised in the design review. vdf_unpack, vdf_round, vdf_mul, vdf_div, vdf_elem and vdf_bin have unit testbenches in ``dv/unit``. Their expected values come from Python's decimal module, Python integers and exact fractions. The vdf_bin testbench answers the borrowed passes with the exact product eight cycles later and rounds every record in all five directions against the exact value.
 
 ``dv/unit/elem/elem_model.py`` is a bit-accurate model of the elementary datapath. It checks the error bounds of the datapath design and is never a source of expected values. ``make elem-model`` runs it on 200,000 decimal64 and 50,000 decimal128 arguments of each function against Python's decimal module. The run fails when an error bound, a faithful result or the roundTiesToEven target is missed. The microarchitecture manual gives its results (*Elementary function numerics*, *Model check*). The model runs in no test of ``dv/tests.txt``, because ``make test`` and ``make accuracy`` check the RTL itself against the reference model.
 
@@ -72,6 +72,37 @@ Elementary operations under traffic
 ``top_elem_forward`` dispatches a reader in the cycle after exp, ln, log10 or 10^x, in both formats and encodings. The readers are an add, a multiply, an FMA with the result in each operand position, a divide, a compare, exp and 10^x, and the result is also stored on the memory lane. The core model issues these readers without waiting. It derives their expected values again from the value written at commit and checks the reports that came earlier at that point. Half of the producers are held from commit until their readers have reported, which must happen. Flushes remove a producer while its readers wait, or remove readers whose checks wait.
 
 ``top_elem_random`` places such readers behind two in five of its elementary operations.
+
+Binary64 conversions
+--------------------
+
+The tests of the binary64 conversions run every case in both decimal encodings and, unless stated, in all five rounding directions, and the scoreboard checks the report, the register write or integer result and the flags against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``top_bin_directed``
+     - The sources closest to a rounding boundary from ``dv/tests/cases/bin_worst.txt``, exact values and exact midpoints, every coefficient length, binary64 subnormals and the normal and subnormal boundary, overflow to binary64, the extremes of each format, zeros, infinities, NaNs whose payload fits and does not, non-canonical DPD and BID sources, and decimal128 formats, which must be illegal.
+   * - ``top_bin_exponents``
+     - Every binary exponent from -1074 to 971 and every decimal exponent of the leading digit from -398 to 384, so every coarse and fine part of both tables.
+   * - ``top_bin_subnormal``
+     - Decimal64 values at and between the binary64 subnormal values.
+   * - ``top_bin_encoder``
+     - Conversions to binary64 that enter vdf_round one cycle after a decimal128 BID result or a decimal128 to-integer conversion, which the observation points must show, with both results checked.
+   * - ``top_bin_length``
+     - Every coefficient length, coefficients such as 1000 and 9999 at one exponent, and 16-digit coefficients around the normal and subnormal boundary.
+   * - ``top_bin_random``
+     - Both conversions among adds, FMAs, elementary operations and loads, with flushes, an enabled inexact trap and a reset in mid-traffic.
+   * - ``top_bin_latency``
+     - The cycles in vdf_bin and vdf_round and from dispatch to report, the spacing of independent conversion streams, and FMA streams with conversions against a model of the booking rules of the interface manual.
+   * - ``top_bin_fma_mix``
+     - An FMA stream with a conversion in every fourth item, which must take no more cycles than the array cycles of its operations. It fails and is listed as a known failure.
+
+Every test also checks that each conversion leaves vdf_bin 15 cycles after it enters. ``make bin-search`` runs the search of the microarchitecture manual (*Binary64 conversion numerics*) that writes the worst cases, and is not in CI.
+
+``top_elem_midpoint`` runs the two decimal128 exp arguments next to a midpoint of ``dv/tests/cases/elem_midpoint.txt``. It fails when a result is not faithful, and prints each faithful result that is not correctly rounded.
 
 Stress test
 -----------
@@ -144,7 +175,9 @@ Accuracy
 
 The run fails when a result is not faithful, or when an exact or special result differs from the rule of the interface manual. It also fails when fewer than 99.9% of either format's rounded results are correctly rounded. Each miss is printed with its argument, the expected value and the result.
 
-Runs of ``unit_elem`` on fresh vector seeds found two results next to a midpoint that ``make accuracy`` does not reach. They are listed among the known issues of the block.
+The same run draws 200,000 binary64 sources and 200,000 decimal64 sources for the two binary64 conversions, over every exponent, both encodings and the five directions. Their expected values come from Python alone (``create_decimal_from_float``, and exact fractions rounded to binary64), not from the reference model, and the run fails on any result that is not correctly rounded.
+
+Runs of ``unit_elem`` on fresh vector seeds found two results next to a midpoint that ``make accuracy`` does not reach. They are listed among the known issues of the block and run in ``top_elem_midpoint``.
 
 Coverage
 --------
@@ -153,7 +186,7 @@ Coverage is Verilator's line coverage with user cover points, counted from the f
 
 ``make test`` runs the same instrumented testbenches. They are compiled at -O1, or at -O0 for the control, multiplier and rounding testbenches, whose tests take a few seconds.
 
-Verilator 5.052 places no points in packages or in continuous assignments without ``?:``. It never counts an arm that ends in ``return``, and it increments the counters of some combinational blocks only in their time-0 evaluation. Those blocks, the generated tables and the constant functions are excluded. ``dv/coverage/exclusions.txt`` gives each exclusion and its reason. Three arms of vdf_elem are excluded as unreached in operation, each with its argument.
+Verilator 5.052 counts a package function only where a module calls it, and places no points in continuous assignments without ``?:``. It never counts an arm that ends in ``return``, and it increments the counters of some combinational blocks only in their time-0 evaluation. Those blocks, the generated tables and the constant functions are excluded. ``dv/coverage/exclusions.txt`` gives each exclusion and its reason. Three arms of vdf_elem are excluded as unreached in operation, each with its argument. A block that reads only constants, such as the array cycles of a binary64 conversion in vdf_reserve, runs only in the time-0 evaluation and is excluded as well. The rejecting arm of ``bcd_valid`` in vdf_pkg is excluded because only the BCD digit assertions call it.
 
 The cover points of the top level are listed below.
 
@@ -172,7 +205,7 @@ Formal proofs
 * vdf_retire receives results within 6 cycles of allocation, and a ready head commits within 3.
 * vdf_issue sees its sources ready within 2 cycles.
 * The divider and the elementary unit make their last request within 66 cycles of issue.
-* An elementary result is announced 14 cycles before its request, and an elementary operation borrows at most 3 passes.
+* An elementary result is announced 20 cycles before its request, and an elementary operation borrows at most 3 passes.
 
 The issue-order proof compares tags only, with the operand and destination fields tied to constants. The cover tasks are not in CI, because they take about 15 minutes for vdf_retire.
 
