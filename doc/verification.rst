@@ -225,7 +225,7 @@ Mutants
 
 ``make mutants`` applies each mutant of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that is meant to catch it. A mutant that no test can catch must be proved equivalent with eqy or waived with a written argument. Each draw takes half of its lines from control files and half from datapath files. The draw over the older-load lookup is the exception, because that change added control lines only.
 
-``dv/mutants/planted.tsv`` lists test bugs chosen by hand. Each is a one-line edit with the test that must fail on it, for example a status register that records the trap cause and tag one cycle late (``top_trap_timing``). ``make mutants`` applies each to a copy and runs its test.
+``dv/mutants/planted.tsv`` lists test bugs chosen by hand. Each is a one-line edit with the test that must fail on it, for example a status register that records the trap cause and tag one cycle late (``top_trap_timing``). P05 loads the shared BCD to binary encoder for a binary64 result one stage late, so the result reads the value of the previous load (``top_bin_encoder``). ``make mutants`` applies each to a copy and runs its test.
 
 A failed check or the testbench's watchdog counts as a catch. A build error, a wall-clock time-out or a test missing from ``dv/tests.txt`` fails the run.
 
@@ -240,7 +240,7 @@ M48, M49, M50, M53 and M68 left the table because their lines are gone.
 
 When the helpers moved into the packages and vdf_add and vdf_elem were split, 47 rows moved with their statements and none left the table. M16, M22, M29 and M30 mutate vdf_add_special, M65 mutates vdf_elem_reduce and M73 mutates vdf_elem_types_pkg. Where the move rewrote a statement, the row applies the same fault to the new text (M16, M17, M22, M28, M29, M39, M65 and M73). M65 targets the compare of the state register with the decode state. That compare sits on a port connection of vdf_elem_reduce, where the row negates the load condition ``i_decode``.
 
-M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq, all from control files. M81 to M86 were drawn from the lines that the register-only producer picks added to vdf_lsq and vdf_retire, also from control files. M83 runs a loop of vdf_lsq one step past the vector, which writes nothing, and eqy proves it equivalent.
+M69 to M74 were drawn from the lines that the second area cut of vdf_elem added. M75 to M80 were drawn from the lines that the older-load lookup added to vdf_issue and vdf_lsq, all from control files. M81 to M86 were drawn from the lines that the register-only producer picks added to vdf_lsq and vdf_retire, also from control files. M83 runs a loop of vdf_lsq one step past the vector, which writes nothing, and eqy proves it equivalent. M87 to M98 were drawn from the lines that the binary64 conversions added. The draw splits by file, with vdf_reserve, vdf_issue and vdf_mul as control files and vdf_bin, vdf_round, vdf_round_bin and the three vdf_unpack files as datapath files. The valid lines of vdf_bin are therefore in the datapath pool (M98).
 
 Waivers and notable rows
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -248,6 +248,10 @@ Waivers and notable rows
 M71 clears a flag of vdf_elem in cycles where the flag is not read. eqy cannot prove it equivalent, so it is waived with that argument.
 
 M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem_log catches it by checking the five-digit estimate against its digits and carry bits, and before that assertion the row survived ``unit_elem``. The sum is a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules.
+
+M90 drops the product-exit bookings of a binary64 conversion. The result is the same in every state reached from reset: a conversion pass and every other product that can meet it at the exit take 8 cycles, so their entry bookings already meet, and the decimal128 multiply, which takes 10 cycles, meets the conversion at its two entry cycles whenever the exits meet. Before the assertion ``a_bin_exits`` of vdf_reserve the row survived ``ctrl_bin_booking``, and eqy cannot prove it because the exit tables of the two designs differ and the proof starts from any state of them. The assertion checks that a conversion books each product exit one multiply latency after its pass entry, and ``ctrl_bin_booking`` now fails on the row.
+
+The trap cause of vdf_round moved into a function of vdf_round_pkg that the binary64 stage also calls, so M20 and M23 apply the same faults to the function's lines and reach both result kinds.
 
 Continuous integration
 ----------------------

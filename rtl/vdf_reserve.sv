@@ -468,6 +468,11 @@ module vdf_reserve
     !(entry_r[BIN_ENTRY] || late_entry[BIN_ENTRY] || lead_entry[BIN_ENTRY]) &&
     !(exit_r[BIN_ENTRY+bin_rl] || late_exit[BIN_ENTRY+bin_rl] || lead_exit[BIN_ENTRY+bin_rl]));
 
+  // a conversion's products leave the array one multiply latency after its passes enter
+  a_bin_exits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue && i_head_pipe == PIPE_BIN) |-> issue_mul_out == (issue_mul_in << MUL_LAT_D64));
+
   // announcement before request, pair free
   a_announce_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
