@@ -25,6 +25,8 @@ enum {
   OP_CVT_FROM_S64 = 0x24,
   OP_CVT_TO_S64 = 0x26,
   OP_CVT_FROM_PACKED = 0x28,
+  OP_CVT_FROM_B64 = 0x2c,
+  OP_CVT_TO_B64 = 0x2d,
   OP_SR_READ = 0x30,
   OP_SR_WRITE = 0x31
 };
@@ -57,7 +59,7 @@ typedef struct {
   int raw;
 } case_t;
 
-// With raw set, the coefficients of a and b are the low register words as loaded (packed decimal).
+// With raw set, the coefficients of a and b are the low register words as loaded (packed decimal or a NaN).
 static const case_t CASES[] = {
     {0, OP_ADD, 0, 0, {0, 125, -2}, {0, 3, 0}, {0, 0, 0}, 0, 0},
     {SEND_PAIR, OP_SUB, 1, 0, {0, 1, 0}, {0, 3, -20}, {0, 0, 0}, 0, 0},
@@ -76,6 +78,14 @@ static const case_t CASES[] = {
     {0, OP_CVT_D128BID, 2, 0, {0, 42, -5}, {0, 0, 0}, {0, 0, 0}, 0, 0},
     {0, OP_CVT_FROM_S64, 1, 0, {0, 0, 0}, {0, 0, 0}, {0, 0, 0}, (uint64_t)-1234567, 0},
     {0, OP_CVT_TO_S64, 2, 3, {1, 987654, -2}, {0, 0, 0}, {0, 0, 0}, 0, 0},
+
+    // binary64 conversions: 2^70, 1E+20, signaling NaN, -1.5, signaling NaN
+    {SEND_PAIR, OP_CVT_FROM_B64, 0, 0, {0, 0, 0}, {0, 0, 0}, {0, 0, 0}, 0x4450000000000000ull, 0},
+    {0, OP_CVT_FROM_B64, 1, 3, {0, 0, 0}, {0, 0, 0}, {0, 0, 0}, 0x4415af1d78b58c40ull, 0},
+    {SEND_STALL, OP_CVT_FROM_B64, 1, 0, {0, 0, 0}, {0, 0, 0}, {0, 0, 0}, 0xfff000000000000cull, 0},
+    {0, OP_CVT_TO_B64, 0, 0, {1, 15, -1}, {0, 0, 0}, {0, 0, 0}, 0, 0},
+    {0, OP_CVT_TO_B64, 0, 0, {0, 0x7e00000000000012ull, 0}, {0, 0, 0}, {0, 0, 0}, 0, 1},
+
     {SEND_PAIR, OP_EXP, 0, 0, {0, 1, 0}, {0, 0, 0}, {0, 0, 0}, 0, 0},
     {0, OP_SR_READ, 0, 0, {0, 0, 0}, {0, 0, 0}, {0, 0, 0}, 0, 0},
 
@@ -83,6 +93,8 @@ static const case_t CASES[] = {
     {0, OP_SR_WRITE, 0, 0, {0, 0, 0}, {0, 0, 0}, {0, 0, 0},
      ((uint64_t)VDF_FLAG_DIVZERO << VDF_SR_ENABLES_SHIFT) | ((uint64_t)VDF_RM_UP << VDF_SR_RMODE_SHIFT), 0},
     {SEND_STALL, OP_ADD, 1, VDF_RM_DYNAMIC, {0, 1, 0}, {0, 3, -20}, {0, 0, 0}, 0, 0},
+    // rounds up to 2^-1022 and still underflows, because tininess is detected before rounding
+    {0, OP_CVT_TO_B64, 1, VDF_RM_DYNAMIC, {0, 2225073858507201ull, -323}, {0, 0, 0}, {0, 0, 0}, 0, 0},
     {SEND_PAIR, OP_DIV, 1, 0, {0, 1, 0}, {0, 0, 0}, {0, 0, 0}, 0, 0},
     {0, OP_CVT_FROM_PACKED, 0, 0, {0, 0x1a3c, 0}, {0, 0, 0}, {0, 0, 0}, 0, 1},
     {SEND_FLUSH, OP_LN, 3, 4, {0, 2, 0}, {0, 3, 0}, {0, 0, 0}, 0, 0},

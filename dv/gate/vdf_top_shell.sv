@@ -148,6 +148,14 @@ module vdf_top
     .o_req    (1'b0)
   );
 
+  vdf_gate_pipe_probe u_bin (
+    .i_valid  (u_gate.u_bin.i_valid),
+    .i_upk    (u_gate.u_bin.i_upk),
+    .o_valid  (u_gate.u_bin.o_valid),
+    .o_rnd    (u_gate.u_bin.o_rnd),
+    .o_req    (1'b0)
+  );
+
 endmodule
 
 module vdf_gate_retire_probe
