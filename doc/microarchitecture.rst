@@ -1739,35 +1739,50 @@ Search
 
 ``make bin-search`` runs ``dv/bin_search/search_bin.py``, which proves the rule for every source. It splits the sources into ranges over which the coarse and fine exponents and the grid step are fixed. A binary64 range is one exponent e (at e = -1074, one significand length from 1 to 53 bits) and one decade of x. A decimal64 range is one exponent q, one coefficient length and one binade of x. Over a range the scaled distance to the grid is ||m alpha|| for the source coefficient m and a rational alpha (2^e / 50u, or 10^q / h), where ||y|| is the distance of y to the nearest integer.
 
-For 1 <= m <= M the smallest nonzero ||m alpha|| is reached at the largest convergent denominator of alpha that does not exceed M, when the reduced denominator of alpha exceeds M. Otherwise every source off the grid is at least one over that denominator away. The search takes M as the largest coefficient of the range, converts the bound into units of P and compares it with D in exact rational arithmetic. It also checks that P - X' and 10^T stay below D and that the grid steps are whole multiples of the kept digits, as the rule needs. It fails when any range falls short.
+The coefficients of a range form an interval m_lo <= m <= m_hi, and the search finds the exact smallest ||m alpha|| over it together with a coefficient that reaches it. With alpha = a/d in lowest terms, a source is on the grid when d divides m. Such sources are rounded exactly, so they are cut out of the interval. The distances to the grid point below and to the grid point above are searched separately, as the smallest values of a m mod d and of -a m mod d. With m = m_lo + k, each is the smallest (s k + t) mod d over 0 <= k <= m_hi - m_lo. Only the first value after each wrap past d can be a minimum, and those values are again a sequence of the same kind modulo s. The search therefore recurses on s and on d - s, whichever is smaller, which halves the number of terms at every level. All arithmetic is on exact integers.
 
-The continued-fraction bound is checked against a direct scan. Every source of the 172 shortest ranges (subnormal significands of up to 14 bits and decimal coefficients of up to 4 digits at nine exponents) is at least the bound away from the grid, and for the constants of 82 ranges spread over both directions the bound equals the scanned minimum over 1 <= m <= 2^15. The check runs ahead of every search.
+The smallest distance is converted into units of P and divided by D, which gives the margin of the range. The search also checks that P - X' and 10^T stay below D and that the grid steps are whole multiples of the kept digits, as the rule needs. It fails when any range has a margin below 1. The continued-fraction bound over 1 <= m <= m_hi, which ignores the lower end of the range, is computed beside the exact minimum and must not exceed it.
+
+The search is checked against a direct scan ahead of every run. The exact minimum must equal the scanned minimum, and the coefficient found must reach it, over the following intervals:
+
+* every source of the 172 shortest ranges (subnormal significands of up to 14 bits and decimal coefficients of up to 4 digits at nine exponents)
+* windows of 16,385 coefficients at both ends of 83 ranges spread over both directions, 166 windows in all
+
+Of these 338 intervals, 62 contain sources on the grid. The 40 closest sources of the short ranges must also come out in the order of the scan, and for 82 of the spread ranges the continued-fraction bound must equal the scanned minimum over 1 <= m <= 2^15.
 
 .. list-table:: Search results (``make bin-search``)
    :header-rows: 1
 
    * - Direction
      - Ranges
-     - Worst margin (bound / D)
+     - Ranges wholly on the grid
+     - Worst margin (minimum / D)
+     - Continued-fraction bound / D
      - Worst range
      - KD needed
    * - binary64 to decimal64
      - 2,729
+     - 3
+     - 90.7
      - 30.2
      - e = -704, x near 10^-197
      - 47
    * - decimal64 to binary64
      - 52,966
+     - 848
+     - 8.4e11
      - 8.4e11
      - q = -165, 16 digits, x near 2^-497
      - 37
 
-Each distance scales by ten per constant digit while the thresholds stay, so the worst margin gives the smallest constant width. Binary64 to decimal64 sets it at 47 digits, and 48 digits leave a factor of 30. Any width from 35 to 51 digits takes three passes. At 47 digits the tables would hold 22,800 bits. The search runs in about 12 s on two processes, the check included (``make bin-search``).
+Each distance scales by ten per constant digit while the thresholds stay, so the worst margin gives the smallest constant width. Binary64 to decimal64 sets it at 47 digits, and 48 digits leave a factor of 90. Any width from 35 to 51 digits takes three passes. At 47 digits the tables would hold 22,800 bits. The search runs in about 11 s on two processes, the check included.
 
 Committed worst cases
 ~~~~~~~~~~~~~~~~~~~~~
 
-The search writes the sources closest to the grid that it finds to ``dv/tests/cases/bin_worst.txt``, 40 for each direction, as directed test cases. They are taken from the convergent denominators of each range, their multiples inside the range and their sums with the previous denominator. Each is checked to be a valid binary64 image or a canonical decimal64 value, and its product is formed with the committed constant to confirm that the record and the exact value lie between the same grid points. A line holds ``b2d`` and the 16 hexadecimal digits of a binary64 image, or ``d2b`` and a decimal64 value as coefficient, ``E`` and exponent. Signs are left to the test.
+The search writes the 40 sources of each direction that lie closest to the grid to ``dv/tests/cases/bin_worst.txt`` as directed test cases. They are taken best first from a queue that holds every range under its exact minimum. When a source is taken, the rest of its interval is split into the parts below and above it, and each part is queued under its own exact minimum. The lists are therefore the closest sources over all ranges, and the first source of each list is the worst source of the search. A decimal64 value that several coefficient lengths reach is written once.
+
+Each source is checked to be a valid binary64 image or a canonical decimal64 value, and its product is formed with the committed constant to confirm that the record and the exact value lie between the same grid points. A line holds ``b2d`` and the 16 hexadecimal digits of a binary64 image, or ``d2b`` and a decimal64 value as coefficient, ``E`` and exponent. Signs are left to the test.
 
 .. list-table:: Committed worst cases (``make bin-search``)
    :header-rows: 1
@@ -1775,17 +1790,15 @@ The search writes the sources closest to the grid that it finds to ``dv/tests/ca
    * - Direction
      - Closest source
      - Distance / D
-     - Farthest of the 40
+     - Farthest of the 40 (distance / D)
    * - binary64 to decimal64
      - 0x1733E07D2C0CB1E9
      - 90.7
-     - 9,178
+     - 8,126
    * - decimal64 to binary64
      - 3743626360493413E-165
      - 8.4e11
      - 7.7e12
-
-The candidates are not proven to be the closest sources of their ranges, so the binary64 to decimal64 list starts at 90.7 while the bound of its range is 30.2.
 
 vdf_round
 ---------

@@ -40,9 +40,7 @@ B2D_THRESHOLD = Fraction(11, 10) * 10**B2D_IGNORED
 D2B_IGNORED = 19
 WINDOW = 18
 WORST_COUNT = 40
-# one decimal value can be reached from several coefficient lengths, so more are kept
-KEEP = 2 * WORST_COUNT
-CANDIDATE_DEPTH = 3
+SCAN_LENGTH = 2**14
 
 OUTPUT = ROOT / "dv" / "tests" / "cases" / "bin_worst.txt"
 TWO = Fraction(2)
@@ -81,19 +79,60 @@ def bound(alpha, limit):
     return distance(found[-1], numerator, denominator), found
 
 
-# convergent multiples inside a range
-def candidates(found, low, high):
-    result = set()
-    for position in range(max(len(found) - CANDIDATE_DEPTH, 0), len(found)):
-        step = found[position]
-        neighbour = found[position - 1] if position else 0
-        first = -(-low // step)
-        for multiple in (first, first + 1):
-            for offset in (-neighbour, 0, neighbour):
-                m = multiple * step + offset
-                if low <= m <= high:
-                    result.add(m)
-    return result
+# Smallest (step k + offset) mod modulus over 0 <= k <= count, and a k reaching it. Only the
+# first value after each wrap can be a minimum, and those values are again an arithmetic sequence
+# modulo the step, so the problem recurses on (step, modulus mod step). Whichever of step and
+# modulus - step is smaller becomes the next modulus, so the count halves at every level.
+def rising(modulus, step, offset, count):
+    if 2 * step > modulus:
+        return falling(modulus, modulus - step, offset, count)
+    wraps = (step * count + offset) // modulus
+    if wraps == 0:
+        return offset, 0
+    value, index = falling(step, modulus % step, (offset - modulus) % step, wraps - 1)
+    if value >= offset:
+        return offset, 0
+    return value, -((offset - (index + 1) * modulus) // step)
+
+
+# Smallest (offset - step k) mod modulus over 0 <= k <= count. Here the candidates are the last
+# value of each run before a wrap, which is below the step. A run cut off at k = count holds only
+# values of at least the step, so it is left out unless no run ends at all.
+def falling(modulus, step, offset, count):
+    if 2 * step > modulus:
+        return rising(modulus, modulus - step, offset, count)
+    if step == 0:
+        return offset, 0
+    runs = -((offset - step * (count + 1)) // modulus)
+    if runs <= 0:
+        return offset - step * count, count
+    value, index = rising(step, modulus % step, offset % step, runs - 1)
+    return value, (offset + index * modulus) // step
+
+
+# Smallest nonzero ||m n/d|| over low <= m <= high as the numerator over d, with an m reaching it,
+# or None when every m is on the grid. Both sides of the grid are searched. Multiples of d are on
+# the grid and are cut out of the interval, since the design rounds them exactly.
+def interval_minimum(alpha, low, high):
+    numerator, denominator = alpha.numerator % alpha.denominator, alpha.denominator
+    if denominator == 1 or low > high:
+        return None
+    if high - low + 1 >= denominator:
+        inverse = pow(numerator, -1, denominator)
+        return 1, low + (inverse - low) % denominator
+    zero = -(-low // denominator) * denominator
+    parts = [(low, zero - 1), (zero + 1, high)] if zero <= high else [(low, high)]
+    best = None
+    for first, last in parts:
+        if first > last:
+            continue
+        below = rising(denominator, numerator, first * numerator % denominator, last - first)
+        above = rising(denominator, -numerator % denominator, -first * numerator % denominator,
+                       last - first)
+        for value, index in (below, above):
+            if best is None or value < best[0]:
+                best = (value, first + index)
+    return best
 
 
 # binary64 to decimal64: x = m 2^e, grid 50u with u the unit of the 18th digit of x
@@ -157,30 +196,46 @@ def check_structure(item):
         assert item["error"] < item["ignored"] // 10 and item["threshold"] >= item["ignored"], item
 
 
+# margin of one distance: the distance to the grid over the threshold, both in units of P
+def margin_of(item, gap):
+    return Fraction(gap, item["alpha"].denominator) * item["grid"] / item["threshold"]
+
+
 def search(items):
-    worst = {}
-    closest = []
-    for item in items:
+    results = []
+    for index, item in items:
         check_structure(item)
-        lower, found = bound(item["alpha"], item["high"])
-        margin = lower * item["grid"] / item["threshold"]
-        if item["direction"] not in worst or margin < worst[item["direction"]][0]:
-            worst[item["direction"]] = (margin, describe(item))
-        if len(closest) == KEEP and -closest[0][0] <= margin:
-            continue
         alpha = item["alpha"]
-        for m in candidates(found, item["low"], item["high"]):
-            gap = distance(m, alpha.numerator, alpha.denominator)
-            if gap == 0:
-                continue
-            assert gap >= lower, (item, m)
-            value = gap * item["grid"] / item["threshold"]
-            entry = (-value, input_key(item, m))
-            if len(closest) < KEEP:
-                heapq.heappush(closest, entry)
-            elif entry > closest[0]:
-                heapq.heapreplace(closest, entry)
-    return worst, closest
+        lower, _ = bound(alpha, item["high"])
+        found = interval_minimum(alpha, item["low"], item["high"])
+        if found is not None:
+            gap, m = found
+            exact = Fraction(gap, alpha.denominator)
+            assert item["low"] <= m <= item["high"], (item, m)
+            assert distance(m, alpha.numerator, alpha.denominator) == exact, (item, m)
+            assert exact >= lower, f"minimum below the bound at {describe(item)}"
+        results.append((index, lower * item["grid"] / item["threshold"], found))
+    return results
+
+
+# The closest sources over all ranges, best first. Every interval sits in the queue under its own
+# minimum, and taking one source out splits its interval in two. A decimal value reached from
+# several coefficient lengths comes out once per length, so sources are told apart by their text.
+def closest_sources(items, minima, count):
+    queue = [(margin_of(items[index], gap), index, items[index]["low"], items[index]["high"], m)
+             for index, (gap, m) in minima.items()]
+    heapq.heapify(queue)
+    chosen = {}
+    while queue and len(chosen) < count:
+        value, index, low, high, m = heapq.heappop(queue)
+        item = items[index]
+        key = input_key(item, m)
+        chosen.setdefault(render(key), (value, key))
+        for first, last in ((low, m - 1), (m + 1, high)):
+            found = interval_minimum(item["alpha"], first, last)
+            if found is not None:
+                heapq.heappush(queue, (margin_of(item, found[0]), index, first, last, found[1]))
+    return list(chosen.values())
 
 
 def describe(item):
@@ -267,22 +322,59 @@ def brute_minimum(alpha, low, high):
     return None if smallest is None else Fraction(smallest, denominator)
 
 
-# The bound is tested against every input of the short ranges (the shortest subnormal
-# significands and the shortest decimal coefficients), and the best-approximation minimum
-# against a scan of 1..2^15 for the constants of a spread of exponents.
+# The exact minimum is compared with a scan of every source of the short ranges (the shortest
+# subnormal significands and the shortest decimal coefficients) and of windows at both ends of a
+# spread of ranges, whose constants are long. The bound may not exceed any scanned minimum, and
+# over 1..2^15 it must equal the scan. The closest sources of the short ranges must come out in
+# the order of the scan.
 def self_test():
     start = time.monotonic()
     short = [item for item in b2d_ranges() if item["e"] == ETINY and item["length"] <= 14]
     short += d2b_ranges(range(1, 5), (QMIN, -330, -308, -1, 0, 22, 23, 300, QMAX))
-    for item in short:
-        lower, _ = bound(item["alpha"], item["high"])
-        actual = brute_minimum(item["alpha"], item["low"], item["high"])
-        if actual is not None and actual < lower:
-            raise SystemExit(f"search_bin: bound above the minimum at {describe(item)}")
-
-    limit = 2**15
     sample = [item for item in b2d_ranges() if item["e"] % 97 == 0]
     sample += d2b_ranges((16,), range(QMIN, QMAX + 1, 61))
+
+    intervals = [(item, item["low"], item["high"]) for item in short]
+    for item in sample:
+        intervals.append((item, item["low"], min(item["high"], item["low"] + SCAN_LENGTH)))
+        intervals.append((item, max(item["low"], item["high"] - SCAN_LENGTH), item["high"]))
+    on_grid = 0
+    for item, low, high in intervals:
+        alpha = item["alpha"]
+        lower, _ = bound(alpha, item["high"])
+        actual = brute_minimum(alpha, low, high)
+        found = interval_minimum(alpha, low, high)
+        exact = None if found is None else Fraction(found[0], alpha.denominator)
+        where = f"{describe(item)} m={low}..{high}"
+        if exact != actual:
+            raise SystemExit(f"search_bin: exact minimum differs from the scan at {where}")
+        if found is not None:
+            m = found[1]
+            if not low <= m <= high or distance(m, alpha.numerator, alpha.denominator) != exact:
+                raise SystemExit(f"search_bin: m={m} does not reach the minimum at {where}")
+        if actual is not None and actual < lower:
+            raise SystemExit(f"search_bin: bound above the minimum at {where}")
+        on_grid += high // alpha.denominator >= -(-low // alpha.denominator)
+
+    for direction in ("b2d", "d2b"):
+        items = [item for item in short if item["direction"] == direction]
+        minima, scanned = {}, {}
+        for index, item in enumerate(items):
+            alpha = item["alpha"]
+            found = interval_minimum(alpha, item["low"], item["high"])
+            if found is not None:
+                minima[index] = found
+            for m in range(item["low"], item["high"] + 1):
+                rest = m * alpha.numerator % alpha.denominator
+                if rest:
+                    gap = min(rest, alpha.denominator - rest)
+                    scanned.setdefault(render(input_key(item, m)), margin_of(item, gap))
+        chosen = [value for value, _ in closest_sources(items, minima, WORST_COUNT)]
+        if chosen != sorted(scanned.values())[:WORST_COUNT]:
+            raise SystemExit(f"search_bin: closest {direction} sources of the short ranges differ "
+                             "from the scan")
+
+    limit = 2**15
     compared = 0
     for item in sample:
         lower, _ = bound(item["alpha"], limit)
@@ -292,8 +384,9 @@ def self_test():
         if actual != lower:
             raise SystemExit(f"search_bin: bound differs from the scan at {describe(item)}")
         compared += 1
-    print(f"self-test: {len(short)} short ranges scanned in full, {compared} constants scanned "
-          f"over 1..{limit}, {time.monotonic() - start:.1f} s")
+    print(f"self-test: {len(short)} short ranges and {len(intervals) - len(short)} windows of "
+          f"{SCAN_LENGTH + 1} sources scanned ({on_grid} holding grid points), {compared} "
+          f"constants scanned over 1..{limit}, {time.monotonic() - start:.1f} s")
 
 
 def chunks(items, count):
@@ -317,27 +410,32 @@ def main():
     widths = []
     with multiprocessing.Pool(args.jobs) as pool:
         for direction, items in ranges.items():
-            worst, closest = {}, []
-            for part_worst, part_closest in pool.map(search, chunks(items, 4 * args.jobs)):
-                for name, value in part_worst.items():
-                    if name not in worst or value[0] < worst[name][0]:
-                        worst[name] = value
-                closest += part_closest
-            margin, where = worst[direction]
-            unique = {}
-            for entry in sorted(closest, reverse=True):
-                unique.setdefault(render(entry[1]), entry)
-            closest = list(unique.values())[:WORST_COUNT]
+            minima, bound_margin = {}, None
+            for part in pool.map(search, chunks(list(enumerate(items)), 4 * args.jobs)):
+                for index, lower, found in part:
+                    if bound_margin is None or lower < bound_margin:
+                        bound_margin = lower
+                    if found is not None:
+                        minima[index] = found
+            worst_index = min(minima, key=lambda index: margin_of(items[index], minima[index][0]))
+            worst = margin_of(items[worst_index], minima[worst_index][0])
+
+            closest = closest_sources(items, minima, WORST_COUNT)
+            assert len(closest) == WORST_COUNT and closest[0][0] == worst, direction
             for _, key in closest:
                 check_record(key)
             lines += [render(key) for _, key in closest]
-            status = "pass" if margin >= 1 else "FAIL"
-            failed |= margin < 1
-            widths.append(smallest_width(margin))
-            print(f"{direction}: {len(items)} ranges, worst margin {float(margin):.4g} at {where}, "
-                  f"needs KD >= {smallest_width(margin)}, {status}")
-            print(f"{direction}: closest committed input at {float(-closest[0][0]):.4g} of the "
-                  f"threshold, farthest at {float(-closest[-1][0]):.4g}")
+
+            status = "pass" if worst >= 1 else "FAIL"
+            failed |= worst < 1
+            widths.append(smallest_width(worst))
+            print(f"{direction}: {len(items)} ranges, {len(items) - len(minima)} of them wholly "
+                  f"on the grid, convergent bound {float(bound_margin):.4g}")
+            where = describe(items[worst_index])
+            print(f"{direction}: worst margin {float(worst):.4g} at {where}, "
+                  f"{render(closest[0][1])}, needs KD >= {smallest_width(worst)}, {status}")
+            print(f"{direction}: farthest committed source at {float(closest[-1][0]):.4g} of the "
+                  f"threshold, {render(closest[-1][1])}")
 
     for width in sorted({KD, max(widths)}, reverse=True):
         bits = table_bits(width)
