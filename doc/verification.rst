@@ -256,48 +256,28 @@ The trap cause of vdf_round moved into a function of vdf_round_pkg that the bina
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken in a fresh clone with an empty HOME, restricted to 2 and to 4 cores and on all 8 cores. The 2-core run was on commit 8838428, the 4-core run on commit eca8c86 and the 8-core run on commit 12f89a3, whose RTL and testbench are those of this tree. After the 2-core run, ``ctrl_lsq_held``, ``top_regpress`` and the long remainders of ``top_div_latency`` joined ``make test``.
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken on commit abf2832 in a fresh clone with an empty HOME, with the run pinned to 2 cores of a machine whose other 6 cores were running layouts. The earlier runs on 4 and 8 cores were made before the binary64 conversions and are not repeated here.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - 2 cores (s)
-     - 4 cores (s)
-     - 8 cores (s)
    * - lint
-     - 13
      - 12
-     - 17
    * - elab
-     - 21
-     - 14
-     - 16
+     - 13
    * - test
-     - 420
-     - 286
-     - 252
+     - 419
    * - coverage
-     - 2
-     - 3
      - 3
    * - formal
-     - 49
-     - 50
-     - 33
+     - 52
    * - formal-sim
-     - 21
-     - 14
-     - 6
+     - 19
    * - mutants
-     - 893
-     - 416
-     - 202
+     - 825
    * - accuracy
-     - 580
-     - 259
-     - 147
-   * - total
-     - 1,999
-     - 1,054
-     - 676
+     - 559
+   * - total, with the tool check
+     - 1,905
