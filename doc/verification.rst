@@ -84,7 +84,7 @@ The tests of the binary64 conversions run every case in both decimal encodings a
    * - Test
      - Stimulus and check
    * - ``top_bin_directed``
-     - The sources closest to a rounding boundary from ``dv/tests/cases/bin_worst.txt``, exact values and exact midpoints, every coefficient length, binary64 subnormals and the normal and subnormal boundary, overflow to binary64, the extremes of each format, zeros, infinities, NaNs whose payload fits and does not, non-canonical DPD and BID sources, and decimal128 formats, which must be illegal.
+     - The sources closest to a rounding boundary from ``dv/tests/cases/bin_worst.txt``, exact values and exact midpoints, every coefficient length, binary64 subnormals and the normal and subnormal boundary, overflow to binary64, the extremes of each format, zeros, infinities, NaNs whose payload fits and does not, non-canonical DPD and BID sources, and decimal128 formats and undefined rounding fields, which must be illegal. It also takes every exact midpoint class that one format can hold of the other (decimal64 values c 10^q with c 5^q odd between 2^53 and 2^54, and binary64 values m 2^-j whose 17-digit expansion ends in 5), the 16-digit decimals just below each power of two from 2^-110 to 2^160 and the binary64 values at and below powers of ten, which must round up into the next binade or decade in the directions that round up and never toward zero, and the overflow and normal thresholds with both signs.
    * - ``top_bin_exponents``
      - Every binary exponent from -1074 to 971 and every decimal exponent of the leading digit from -398 to 384, so every coarse and fine part of both tables.
    * - ``top_bin_subnormal``
@@ -94,7 +94,7 @@ The tests of the binary64 conversions run every case in both decimal encodings a
    * - ``top_bin_length``
      - Every coefficient length, coefficients such as 1000 and 9999 at one exponent, and 16-digit coefficients around the normal and subnormal boundary.
    * - ``top_bin_random``
-     - Both conversions among adds, FMAs, elementary operations and loads, with flushes, an enabled inexact trap and a reset in mid-traffic.
+     - Directed phases first: each trap that a conversion can take under seven sets of trap enables, every direction and both encodings, dynamic rounding against the same direction in the rounding field, and a conversion flushed in every cycle from its dispatch to its report. Then both conversions among adds, FMAs, elementary operations and loads, with flushes, an enabled inexact trap and a reset in mid-traffic.
    * - ``top_bin_latency``
      - The cycles in vdf_bin and vdf_round and from dispatch to report, the spacing of independent conversion streams, and FMA streams with conversions against a model of the booking rules of the interface manual.
    * - ``top_bin_fma_mix``

@@ -325,6 +325,215 @@
   endtask
 
   // directed cases
+  typedef struct {
+    vdf_instr ins;
+    int_t     landing;
+    int       group;
+  } bin_watch_t;
+
+  bin_watch_t bin_watch[$];
+  int         bin_groups;
+
+  function void bin_to_watched(bit sign, logic [127:0] coefficient, int exponent, int_t landing);
+    for (int f = 0; f < 2; f++) begin
+      logic [FMT_W-1:0] fmt = FMT_W'(f);
+      reg_t source = bin_reg();
+      core.push(load_operand(source, fmt, bin_decimal(fmt, sign, coefficient, exponent)));
+      for (int r = 0; r < 5; r++) begin
+        bin_watch_t watch;
+        watch.ins = bin_to(source, fmt, RND_W'(r));
+        watch.landing = landing;
+        watch.group = bin_groups;
+        core.push(watch.ins);
+        bin_watch.push_back(watch);
+      end
+      bin_groups++;
+    end
+  endfunction
+
+  function void bin_from_watched(int_t image, bit sign, int exponent);
+    for (int f = 0; f < 2; f++) begin
+      for (int r = 0; r < 5; r++) begin
+        bin_watch_t watch;
+        watch.ins = bin_from(image, FMT_W'(f), RND_W'(r));
+        watch.landing = bin_low(bin_decimal(FMT_W'(f), sign, tens_power(DIGITS_D64 - 1), exponent));
+        watch.group = bin_groups;
+        core.push(watch.ins);
+        bin_watch.push_back(watch);
+      end
+      bin_groups++;
+    end
+  endfunction
+
+  // Conversions per direction whose expected result is the landing value, reached from below. A
+  // source above the landing value is known by its roundTowardZero result, and is counted apart.
+  function void bin_count_landings(output int landed[5], output int above);
+    bit from_above[int];
+    foreach (landed[r]) landed[r] = 0;
+    foreach (bin_watch[i]) begin
+      vdf_instr ins = bin_watch[i].ins;
+      int_t result = ins.opcode == OP_CVT_TO_B64 ? ins.int_result : bin_low(ins.result);
+      if (!ins.reported) core.fail($sformatf("no report: %0s", ins.describe()));
+      else if (ins.rounding == RND_W'(RM_ZERO) && result == bin_watch[i].landing && ins.flags[FLAG_INEXACT])
+        from_above[bin_watch[i].group] = 1'b1;
+    end
+    above = from_above.num();
+    foreach (bin_watch[i]) begin
+      vdf_instr ins = bin_watch[i].ins;
+      int_t result = ins.opcode == OP_CVT_TO_B64 ? ins.int_result : bin_low(ins.result);
+      if (ins.reported && !from_above.exists(bin_watch[i].group) && result == bin_watch[i].landing &&
+          ins.flags[FLAG_INEXACT])
+        landed[ins.rounding]++;
+    end
+    bin_watch.delete();
+  endfunction
+
+  // Decimal64 holds a binary64 midpoint exactly when it is c * 10^q with c * 5^q odd and between
+  // 2^53 and 2^54, which leaves q from 0 to 23. Both parities of the lower neighbour are taken
+  // where the range has them.
+  function int bin_to_midpoints();
+    int count = 0;
+    for (int q = 0; q <= 23; q++) begin
+      logic [127:0] five = 128'd1;
+      logic [127:0] coefficient;
+      bit taken[2] = '{1'b0, 1'b0};
+      for (int i = 0; i < q; i++) five = five * 128'd5;
+      coefficient = ((128'd1 << 53) / five) | 128'd1;
+      while (coefficient * five < (128'd1 << 53)) coefficient += 128'd2;
+      while (coefficient * five < (128'd1 << 54) && coefficient < tens_power(DIGITS_D64) &&
+             !(taken[0] && taken[1])) begin
+        logic [127:0] odd = coefficient * five;
+        if (!taken[odd[1]]) begin
+          taken[odd[1]] = 1'b1;
+          for (int sign = 0; sign < 2; sign++) bin_to_padded(1'(sign), coefficient, q);
+          if (coefficient * 128'd2 < tens_power(DIGITS_D64)) bin_to_every(coin_flip(), coefficient * 128'd2, q);
+          count++;
+        end
+        coefficient += 128'd2;
+      end
+    end
+    return count;
+  endfunction
+
+  // binary64 values m * 2^-j with m odd and m * 5^j of 17 digits, which end in 5 and so lie
+  // halfway between two 16-digit decimals
+  function int bin_from_midpoints();
+    int count = 0;
+    for (int j = 1; j <= 24; j++) begin
+      logic [127:0] five = 128'd1;
+      logic [127:0] low;
+      logic [127:0] high;
+      logic [127:0] odd;
+      bit taken[2] = '{1'b0, 1'b0};
+      for (int i = 0; i < j; i++) five = five * 128'd5;
+      low = ((tens_power(DIGITS_D64) + five - 128'd1) / five) | 128'd1;
+      high = (tens_power(DIGITS_D64 + 1) - 128'd1) / five;
+      if (high >= (128'd1 << 53)) high = (128'd1 << 53) - 128'd1;
+      for (odd = low; odd <= high && !(taken[0] && taken[1]); odd += 128'd2) begin
+        logic [127:0] kept = odd * five / 128'd10;
+        if (taken[kept[0]]) continue;
+        taken[kept[0]] = 1'b1;
+        for (int sign = 0; sign < 2; sign++) bin_from_every(bin_scaled(1'(sign), 53'(odd), -j));
+        count++;
+      end
+      odd = (low + 128'({$urandom, $urandom}) % (high - low + 128'd1)) | 128'd1;
+      if (odd > high) odd -= 128'd2;
+      bin_from_every(bin_scaled(coin_flip(), 53'(odd), -j));
+    end
+    return count;
+  endfunction
+
+  // The two 16-digit decimals below 2^k, with opposite signs. Those within an ulp of 2^k round
+  // up into its binade in some directions.
+  function void bin_to_below_power(int k);
+    logic [255:0] exact = 256'd1;
+    logic [255:0] scale = 256'd1;
+    logic [127:0] coefficient;
+    int exponent = 0;
+    int digits;
+    bit sign = 1'(k);
+    if (k >= 0) exact = exact << k;
+    else begin
+      for (int i = 0; i < -k; i++) exact = exact * 256'd5;
+      exponent = k;
+    end
+    digits = bin_big_digits(exact);
+    if (digits <= DIGITS_D64) begin
+      for (int i = digits; i < DIGITS_D64; i++) exact = exact * 256'd10;
+      coefficient = 128'(exact) - 128'd1;
+      exponent -= DIGITS_D64 - digits;
+    end else begin
+      for (int i = DIGITS_D64; i < digits; i++) scale = scale * 256'd10;
+      coefficient = 128'(exact / scale);
+      if (exact % scale == '0) coefficient--;
+      exponent += digits - DIGITS_D64;
+    end
+    if (coefficient < tens_power(DIGITS_D64 - 1)) begin
+      coefficient = nines_run(DIGITS_D64);
+      exponent--;
+    end
+    bin_to_watched(sign, coefficient, exponent, stim.binary64_image(sign, k + 1023, '0));
+    bin_to_watched(!sign, coefficient - 128'd1, exponent, stim.binary64_image(!sign, k + 1023, '0));
+  endfunction
+
+  // the double nearest 10^n and the one below it, which can round up to 10^n
+  function void bin_from_below_ten(int n);
+    int_t closest = $realtobits(10.0 ** n);
+    for (int k = -1; k <= 0; k++) begin
+      bit sign = coin_flip();
+      int_t image = closest + int_t'(k);
+      image[63] = sign;
+      bin_from_watched(image, sign, n - DIGITS_D64 + 1);
+    end
+  endfunction
+
+  task bin_rounding_edges();
+    int to_midpoints;
+    int from_midpoints;
+    int landed[5];
+    int above;
+
+    to_midpoints = bin_to_midpoints();
+    from_midpoints = bin_from_midpoints();
+    core.drain();
+    $display("measure: %0d binary64 midpoints held by decimal64 and %0d decimal64 midpoints held by binary64, each with both signs",
+             to_midpoints, from_midpoints);
+    if (to_midpoints >= 40 && from_midpoints >= 40) core.pass();
+    else core.fail($sformatf("testbench: only %0d and %0d midpoints found", to_midpoints, from_midpoints));
+
+    // rounding up into the next binade, and to the next power of ten
+    for (int k = -110; k <= 160; k++) begin
+      bin_to_below_power(k);
+      if (core.upcoming.size() > 200) core.run(100);
+    end
+    core.drain();
+    bin_count_landings(landed, above);
+    $display("measure: decimals below 2^k that round to 2^k, %0d %0d %0d %0d by direction", landed[0],
+             landed[1], landed[2], landed[3]);
+    if (landed[0] > 0 && landed[1] > 0 && landed[2] > 0 && landed[3] > 0 && above == 0) core.pass();
+    else core.fail("decimals below 2^k: a direction has no result on 2^k, or roundTowardZero has one");
+
+    for (int n = -307; n <= 308; n++) begin
+      if (n >= -40 && n <= 40 || n % 5 == 0 || n <= -300 || n >= 300) bin_from_below_ten(n);
+      if (core.upcoming.size() > 200) core.run(100);
+    end
+    core.drain();
+    bin_count_landings(landed, above);
+    $display("measure: binary64 values below 10^n that round to 10^n, %0d %0d %0d %0d by direction, and %0d sources above 10^n",
+             landed[0], landed[1], landed[2], landed[3], above);
+    if (landed[0] > 0 && landed[1] > 0 && landed[2] + landed[3] > 0) core.pass();
+    else core.fail("binary64 values below 10^n: a direction has no result on 10^n");
+
+    // the overflow and normal thresholds with the other sign
+    bin_to_every(1'b1, 128'd1797693134862315, 293);
+    bin_to_every(1'b1, 128'd2225073858507201, -323);
+    bin_to_every(1'b1, 128'd2225073858507202, -323);
+    bin_from_every($realtobits(1.0e21));
+    bin_from_every($realtobits(1.0e22));
+    bin_from_every($realtobits(1.0e23));
+    core.drain();
+  endtask
+
   task test_bin_directed();
     int worst;
     bin_start();
@@ -427,6 +636,7 @@
     bin_from_every(B64_MAX | 64'h8000_0000_0000_0000);
     bin_from_every(64'h3ff0_0000_0000_0000);
     core.drain();
+    bin_rounding_edges();
 
     // zeros, infinities and NaNs
     for (int sign = 0; sign < 2; sign++) begin
@@ -481,6 +691,22 @@
       core.push(load_operand(source, FMT_W'(f & 3), stim.operand(FMT_W'(f & 3))));
 
       // a trap flushes and replays everything younger, so each waits for the one before
+      core.push(from);
+      core.drain();
+      core.push(to);
+      core.drain();
+      bin_illegal.push_back(from);
+      bin_illegal.push_back(to);
+    end
+
+    // undefined rounding fields with a decimal64 format
+    for (int n = 0; n < 4; n++) begin
+      logic [FMT_W-1:0] fmt = FMT_W'(n % 2);
+      logic [RND_W-1:0] rnd = RND_W'(5 + n / 2);
+      reg_t source = bin_reg();
+      vdf_instr from = bin_from(stim.binary64(), fmt, rnd);
+      vdf_instr to = bin_to(source, fmt, rnd);
+      core.push(load_operand(source, fmt, stim.finite(fmt)));
       core.push(from);
       core.drain();
       core.push(to);
@@ -847,9 +1073,214 @@
     return ins;
   endfunction
 
+  // each trap that a conversion can take, one conversion per status write
+  vdf_instr bin_trap_seen[$];
+
+  task bin_trap_case(vdf_instr ins, logic [FLAG_W-1:0] enables);
+    core.push(op(OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 5'd0, 5'd0, 5'd0, status_word(3'd0, enables)));
+    core.push(ins);
+    core.drain();
+    bin_trap_seen.push_back(ins);
+  endtask
+
+  task bin_trap_cases();
+    logic [FLAG_W-1:0] enable_sets[7];
+    int hits[2][16];
+    int quiet = 0;
+    foreach (enable_sets[e]) enable_sets[e] = '0;
+    enable_sets[0][FLAG_INVALID] = 1'b1;
+    enable_sets[1][FLAG_OVERFLOW] = 1'b1;
+    enable_sets[2][FLAG_UNDERFLOW] = 1'b1;
+    enable_sets[3][FLAG_INEXACT] = 1'b1;
+    enable_sets[4] = enable_sets[1] | enable_sets[3];
+    enable_sets[5] = enable_sets[2] | enable_sets[3];
+    enable_sets[6] = '1;
+    foreach (hits[side, cause]) hits[side][cause] = 0;
+
+    for (int f = 0; f < 2; f++) begin
+      logic [FMT_W-1:0] fmt = FMT_W'(f);
+      data_t sources[8] = '{
+          bin_decimal(fmt, 1'b0, 128'd3, -324),
+          bin_decimal(fmt, 1'b0, 128'd2225073858507201, -323),
+          bin_decimal(fmt, 1'b1, 128'd1, QMIN_D64),
+          bin_decimal(fmt, 1'b0, 128'd1, 309),
+          bin_decimal(fmt, 1'b1, 128'd1797693134862316, 293),
+          bin_decimal(fmt, 1'b0, 128'd1, -1),
+          bin_decimal(fmt, 1'b0, 128'd5, -1),
+          vdf_stimulus::encode_special(fmt, vdf_stimulus::SPECIAL_SNAN, 1'b1, coefficient_digits(128'd123))
+      };
+      int_t images[6] = '{
+          64'h4450_0000_0000_0000,
+          64'h3fb9_9999_9999_999a,
+          64'h3fe0_0000_0000_0000,
+          stim.binary64_nan(1'b0, 1'b1, 51'd77),
+          64'h1,
+          B64_MAX
+      };
+      foreach (enable_sets[e]) begin
+        for (int r = 0; r < 5; r++) begin
+          foreach (sources[i]) begin
+            reg_t source = bin_reg();
+            core.push(load_operand(source, fmt, sources[i]));
+            bin_trap_case(bin_to(source, fmt, RND_W'(r)), enable_sets[e]);
+          end
+          foreach (images[i]) bin_trap_case(bin_from(images[i], fmt, RND_W'(r)), enable_sets[e]);
+          if (core.hung) return;
+        end
+      end
+    end
+
+    foreach (bin_trap_seen[i]) begin
+      vdf_instr ins = bin_trap_seen[i];
+      int side = ins.opcode == OP_CVT_TO_B64 ? 1 : 0;
+      if (!ins.reported) core.fail($sformatf("no report: %0s", ins.describe()));
+      else if (ins.trap && ins.seen_trap && ins.seen_cause == ins.cause) hits[side][ins.cause]++;
+      else if (!ins.trap && !ins.seen_trap && ins.flags != '0 &&
+               ins.status_in[SR_ENABLES_LSB+:FLAG_W] != '0) quiet++;
+    end
+    bin_trap_seen.delete();
+    $display("measure: traps of conversions to binary64, %0d invalid, %0d overflow, %0d underflow, %0d inexact",
+             hits[1][CAUSE_INVALID], hits[1][CAUSE_OVERFLOW], hits[1][CAUSE_UNDERFLOW], hits[1][CAUSE_INEXACT]);
+    $display("measure: traps of conversions from binary64, %0d invalid, %0d inexact", hits[0][CAUSE_INVALID],
+             hits[0][CAUSE_INEXACT]);
+    $display("measure: %0d conversions raised flags whose traps were disabled while others were enabled", quiet);
+    if (hits[1][CAUSE_INVALID] > 0 && hits[1][CAUSE_OVERFLOW] > 0 && hits[1][CAUSE_UNDERFLOW] > 0 &&
+        hits[1][CAUSE_INEXACT] > 0 && hits[0][CAUSE_INVALID] > 0 && hits[0][CAUSE_INEXACT] > 0 && quiet > 0)
+      core.pass();
+    else core.fail("a trap cause of the binary64 conversions was not taken");
+  endtask
+
+  // the dynamic field against the same direction in the rounding field
+  task bin_dynamic_cases();
+    vdf_instr pairs[$];
+    int per_mode = 0;
+    int moved[5];
+    int wrong = 0;
+    for (int rmode = 0; rmode < 5; rmode++) begin
+      core.push(op(OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 5'd0, 5'd0, 5'd0, status_word(3'(rmode), '0)));
+      for (int f = 0; f < 2; f++) begin
+        logic [FMT_W-1:0] fmt = FMT_W'(f);
+        data_t sources[8] = '{
+            bin_decimal(fmt, 1'b0, 128'd1, -1),
+            bin_decimal(fmt, 1'b1, 128'd1, -1),
+            bin_decimal(fmt, 1'b0, 128'd9007199254740993, 0),
+            bin_decimal(fmt, 1'b1, 128'd9007199254740995, 0),
+            bin_decimal(fmt, 1'b0, 128'd2225073858507201, -323),
+            bin_decimal(fmt, 1'b1, 128'd2470328229206232, -339),
+            bin_decimal(fmt, 1'b0, 128'd1797693134862316, 293),
+            bin_decimal(fmt, 1'b1, 128'd1797693134862316, 293)
+        };
+        int_t images[6] = '{
+            64'h4450_0000_0000_0000,
+            64'hc450_0000_0000_0000,
+            bin_scaled(1'b0, 53'd2000000000000001, -1),
+            bin_scaled(1'b1, 53'd2000000000000003, -1),
+            64'h3fb9_9999_9999_999a,
+            64'hbfb9_9999_9999_999a
+        };
+        foreach (sources[i]) begin
+          reg_t source = bin_reg();
+          core.push(load_operand(source, fmt, sources[i]));
+          pairs.push_back(bin_to(source, fmt, RM_DYNAMIC));
+          pairs.push_back(bin_to(source, fmt, RND_W'(rmode)));
+          core.push(pairs[pairs.size()-2]);
+          core.push(pairs[pairs.size()-1]);
+        end
+        foreach (images[i]) begin
+          pairs.push_back(bin_from(images[i], fmt, RM_DYNAMIC));
+          pairs.push_back(bin_from(images[i], fmt, RND_W'(rmode)));
+          core.push(pairs[pairs.size()-2]);
+          core.push(pairs[pairs.size()-1]);
+        end
+      end
+      core.drain();
+      if (core.hung) return;
+      if (rmode == 0) per_mode = pairs.size();
+    end
+
+    foreach (moved[r]) moved[r] = 0;
+    for (int i = 0; i < pairs.size(); i += 2) begin
+      vdf_instr dynamic = pairs[i];
+      vdf_instr fixed = pairs[i+1];
+      vdf_instr even = pairs[i % per_mode];
+      if (!dynamic.reported || !fixed.reported) begin
+        core.fail($sformatf("no report: %0s", dynamic.describe()));
+        continue;
+      end
+      if (dynamic.result != fixed.result || dynamic.int_result != fixed.int_result ||
+          dynamic.flags != fixed.flags)
+        wrong++;
+      if (dynamic.result != even.result || dynamic.int_result != even.int_result) moved[fixed.rounding]++;
+    end
+    $display("measure: dynamic rounding, results that differ from roundTiesToEven, %0d %0d %0d %0d by direction",
+             moved[1], moved[2], moved[3], moved[4]);
+    if (wrong == 0) core.pass();
+    else core.fail($sformatf("the model gives %0d dynamic conversions another outcome than the same direction in the field",
+                             wrong));
+    if (moved[1] > 0 && moved[2] > 0 && moved[3] > 0 && moved[4] > 0) core.pass();
+    else core.fail("dynamic rounding: a direction gave no result of its own");
+  endtask
+
+  // Flush a conversion in every cycle from its dispatch to its report, and with the conversion kept,
+  // the FMA and the conversion behind it.
+  task bin_flush_sweep();
+    int missed = 0;
+    int removed = 0;
+    int behind = 0;
+    core.push(op(OP_SR_WRITE, FMT_D64_DPD, RM_TIES_EVEN, 5'd0, 5'd0, 5'd0, status_word(3'd0, '0)));
+    for (int direction = 0; direction < 2; direction++)
+    for (int keep = 0; keep < 2; keep++) begin
+      int report = direction == 0 ? BIN_FROM_REPORT : BIN_TO_REPORT;
+      for (int offset = 0; offset <= report + 2; offset++) begin
+        logic [FMT_W-1:0] fmt = FMT_W'($urandom_range(1));
+        logic [RND_W-1:0] rnd = RND_W'($urandom_range(4));
+        vdf_instr target;
+        vdf_instr partner;
+        vdf_instr multiply;
+        core.push(load_operand(5'd1, fmt, stim.finite(fmt)));
+        core.push(load_operand(5'd2, FMT_D64_DPD, stim.finite(FMT_D64_DPD)));
+        core.drain();
+        target = direction == 0 ? bin_from(stim.binary64(), fmt, rnd) : bin_to(5'd1, fmt, rnd);
+        partner = direction == 0 ? bin_to(5'd1, fmt, rnd) : bin_from(stim.binary64(), fmt, rnd);
+        multiply = op(OP_FMA, FMT_D64_DPD, rnd, 5'd2, 5'd2, 5'd3, '0, 5'd2);
+        core.push(target);
+        core.push(multiply);
+        core.push(partner);
+        if (direction == 0) core.push(store(target.dst, 1'b0));
+        core.set_trigger(target, offset, 1'(keep));
+        core.drain();
+        if (core.hung) return;
+        if (keep == 0 && offset <= report && target.reported) begin
+          missed++;
+          core.fail($sformatf("a flush %0d cycles after dispatch did not remove %0s", offset, target.describe()));
+        end else if (keep == 0 && offset <= report) removed++;
+        if (keep == 1 && !target.committed)
+          core.fail($sformatf("a flush %0d cycles after dispatch removed the kept %0s", offset, target.describe()));
+        if (keep == 1 && !partner.reported) behind++;
+      end
+    end
+    $display("measure: flush sweep, %0d conversions removed from dispatch to report, %0d removed behind a kept one",
+             removed, behind);
+    if (missed == 0 && behind > 0) core.pass();
+    else core.fail("flush sweep: a conversion was not removed where the flush was placed");
+  endtask
+
   task test_bin_random();
     int count = size > 0 ? size : 8000;
+    int traps_before;
+    int flushes_before;
+    int entries_before;
     bin_start();
+    calm();
+    settle();
+    bin_trap_cases();
+    bin_dynamic_cases();
+    bin_flush_sweep();
+    if (core.hung) return;
+    traps_before = core.traps;
+    flushes_before = core.flushes;
+    entries_before = bin_entries;
+
     lively();
     core.flush_permille = 5;
     settle();
@@ -873,11 +1304,13 @@
       if (core.hung) return;
     end
     core.drain();
-    $display("measure: %0d traps and %0d flushes in the stream", core.traps, core.flushes);
-    if (core.traps > 20 && core.flushes > 20) core.pass();
-    else core.fail($sformatf("only %0d traps and %0d flushes", core.traps, core.flushes));
-    if (bin_entries > count / 4) core.pass();
-    else core.fail($sformatf("only %0d conversions entered vdf_bin", bin_entries));
+    $display("measure: %0d traps and %0d flushes in the stream", core.traps - traps_before,
+             core.flushes - flushes_before);
+    if (core.traps - traps_before > 20 && core.flushes - flushes_before > 20) core.pass();
+    else core.fail($sformatf("only %0d traps and %0d flushes", core.traps - traps_before,
+                             core.flushes - flushes_before));
+    if (bin_entries - entries_before > count / 4) core.pass();
+    else core.fail($sformatf("only %0d conversions entered vdf_bin", bin_entries - entries_before));
     bin_unit_summary();
   endtask
 
