@@ -65,7 +65,7 @@ The architecture was reviewed before design work against the requirements alone,
      - ``ctrl_review_lsq_full`` and ``top_lsqorder`` (full-LSQ dispatch order)
    * - Decimal64 exp, ln and 10^x issued among a decimal64 FMA stream wait for their borrowed passes behind the booked array cycles, and their result waits behind the round slots booked after ``o_req``. With decimal128 multiplies placed just before each borrow request and just before ``o_req``, exp and 10^x take 55 cycles in vdf_elem and ln and log10 60, against 48.
      - high
-     - vdf_issue books every pass cycle that the function and format can use when the elementary operation issues, and vdf_elem announces its request 14 cycles ahead, so that the round pair is booked beyond the reach of every other booking. Passes and the announced result never wait.
+     - vdf_issue books every pass cycle that the function and format can use when the elementary operation issues, and vdf_elem announces its request ``ELEM_LEAD`` cycles ahead (14 at the time, 20 since the binary64 conversions), so that the round pair is booked beyond the reach of every other booking. Passes and the announced result never wait.
      - ``top_elem_worst`` (placed multiplies and adds swept over every alignment, 55 and 60 cycles before the fix, 39 and 43 after the fix and the repeated antilogarithm step), ``top_elem_contention``, ``ctrl_elem_booking``, and the bound assertions of vdf_elem and vdf_top
    * - The carry-save E step sums six digit vectors per position (up to 50), and one transfer of the tens would leave a position value up to 14, outside one BCD digit and one carry bit.
      - medium
@@ -89,19 +89,19 @@ The architecture was reviewed before design work against the requirements alone,
      - ``unit_unpack``, ``top_reset1`` (an access in the first cycle after a one-cycle reset)
    * - The manual states that the new W, E and logarithm steps fit the cycle without giving a synthesis figure for them.
      - medium
-     - The figures of ``make synth-vdf_elem_iter`` are given above, and ``make synth`` gives the slack of the whole unit in the README.
+     - The figures of ``make synth-vdf_elem_iter`` are given above, and ``make synth`` gives the slack of the whole unit (*Vilaine-DFPU*, *Measured results*, *Synthesis*).
      - ``make synth``
    * - The first logarithm selection rounds -W/(1 + W/100), which gives -10 for W[2] in [10.497, 10.5], outside the digit set.
      - low
      - The generated c1 table keeps W[2] below 10.0 (c1 = 1 for m in [1.0, 1.1)), where the selection gives at most 9. The manual states the bound.
      - ``unit_elem`` and ``make accuracy``
-   * - An announced pair searched among three candidates, but a divider booking made by the announcement cycle ends at entry 14 and exit 16, so the second and third candidates were never used and their logic could not be covered.
+   * - An announced pair searched among three candidates, but a divider booking made by the announcement cycle ended at entry 14 and exit 16 (entry 20 and exit 22 since the binary64 conversions), so the second and third candidates were never used and their logic could not be covered.
      - low
-     - The announced pair is booked at exactly 15 cycles ahead, with an assertion that it is free, and the manual gives the argument.
+     - The announced pair is booked one cycle beyond the farthest divider booking (15 cycles ahead at the time, 21 since the binary64 conversions), with an assertion that it is free, and the manual gives the argument.
      - ``top_elem_worst``, ``ctrl_elem_booking`` and ``make formal`` (the vdf_issue proofs with the announcement in their environment)
    * - The late-path wait of an elementary result was given as 15 and 14 cycles in one manual and 16 and 15 in the other, and the late-path cases were not named.
      - low
-     - The bound is given once as 15 and 14 cycles, and the interface manual names the special arguments and decimal128 exp below 10^-20.
+     - The bound is given once, as 15 and 14 cycles at the time and 21 and 20 since the binary64 conversions, and the interface manual names the special arguments and decimal128 exp below 10^-20.
      - ``top_elem_specials`` and ``top_late_pair``
    * - A flush that covers the elementary operation between its announcement and its request, or in the cycle before the announcement, had no stated outcome for the booked pair or the announcement register, nor did a release and a new booking in one cycle.
      - low
@@ -109,7 +109,7 @@ The architecture was reviewed before design work against the requirements alone,
      - ``top_elem_flush_sweep`` (a flush in every cycle of an elementary operation) and the slot assertions of vdf_reserve
    * - A decimal128 BID operation with three sources spends three cycles in issue, and booking from its first issue cycle would reach entry 15, the announced pair.
      - low
-     - Bookings are made in the last issue cycle, which the manual states, so issue bookings reach at most entry 13 and exit 16.
+     - Bookings are made in the last issue cycle, which the manual states, so issue bookings reached at most entry 13 and exit 16 (entry 18 and exit 22 since the binary64 conversions).
      - ``ctrl_bid128`` and ``top_elem_worst``
    * - ``o_announce`` carries no format, while the announced exit depends on the round latency of the format.
      - low
@@ -135,13 +135,13 @@ The architecture was reviewed before design work against the requirements alone,
      - low
      - The manual states that the LSQ writes the data of a 64-bit load with zeros in bits 127:64 and that a 64-bit store leaves with zeros there.
      - ``top_lsq_lookup`` (64- and 128-bit loads) and the assertion of vdf_lsq on the data of a 64-bit store
-   * - A constant for every source exponent of the binary64 conversions (2,046 binary and about 710 decimal exponents, about 36 digits each) needs about 400 kbits against the 24 kbits of the specification.
+   * - A constant for every source exponent of the binary64 conversions (2,046 binary and about 710 decimal exponents, about 36 digits each) needs about 400 kbits against the 24 kbits of the requirements.
      - high
      - The exponent is split. A coarse part indexes 65 constants (binary64 to decimal64) or 49 constants (decimal64 to binary64), and the fine part is applied exactly, as a binary shift of the significand ahead of the shared BID decoder or as a digit shift of the coefficient. The product takes three 34-by-17-digit passes.
      - ``make bin-search`` (every coarse and fine exponent of both directions, and the table bits), ``top_bin_exponents`` (every binary exponent and every decimal exponent through the RTL), ``make accuracy`` and ``make synth-vdf_bin``
    * - Decimal64 3E-324 under roundTiesToEven is 0.607 times 2^-1074 and must give 0x0000000000000001. With the subnormal unit at the least significant bit of N and the fraction folded into sticky, N is 0 and the result is +0, and 8E-324 gives 0x1 instead of 0x2.
      - high
-     - N always has at least 55 significant bits, and vdf_round chooses the rounding position after it has found the leading one of N, taking the round bit and sticky from the bits below that position.
+     - N always has at least 56 significant bits, and vdf_round chooses the rounding position after it has found the leading one of N, taking the round bit and sticky from the bits below that position.
      - ``top_bin_subnormal`` (at and between the binary64 subnormal values, in every direction), ``top_bin_directed`` and ``unit_round``
    * - A decimal128 BID add entering vdf_round in cycle t encodes in t+1 and t+2, and a binary64 result entering in t+1 that converted N before rounding would use the encoder in the same cycles although their entry and exit cycles differ.
      - high

@@ -30,6 +30,8 @@ The figures of this tree differ from the previous whole-block run (commit b21b7e
      - 3,325 more cells in vdf_elem
    * - Split of vdf_add
      - 570 fewer cells in vdf_add
+   * - Binary64 conversions (from the release 1.0 figures, 477,085 cells, to 505,330)
+     - vdf_bin added with 19,055 cells, 6,739 more cells in vdf_round for its binary64 stage, 1,531 more in vdf_unpack for the binary shift, and 920 more across the other units and the glue of vdf_top
 
 The microarchitecture manual gives the cells and area of vdf_elem by sub-module and table before its second area cut (commit 6460022, 119,221 cells) and after it (commit eb29ae7, 102,622 cells), in *vdf_elem*, *Cells and area*.
 
@@ -38,7 +40,7 @@ Partitions
 
 ``make pnr`` lays out one partition per run, from the config and SDC of ``make synth``. A partition must stay under 40,000 cells. A larger unit is therefore laid out as its own sub-modules, cut where the ports of each are registered on one side. The remaining logic of the unit is cut out with Yosys's ``submod`` as ``<unit>_glue`` and laid out with ``make pnr-<unit>_glue``. ``vdf_glue`` is the logic of vdf_top between its units.
 
-The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue, vdf_elem_iter, vdf_elem_prod, vdf_elem_log, vdf_elem_final, vdf_elem_glue and vdf_glue. The partitions that are whole units have the cells of the synthesis table. The others are given below from ``make synth-<partition>``.
+The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_bin, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue, vdf_elem_iter, vdf_elem_prod, vdf_elem_log, vdf_elem_final, vdf_elem_glue and vdf_glue. The partitions that are whole units have the cells of the synthesis table. The others are given below from ``make synth-<partition>``.
 
 .. list-table::
    :header-rows: 1
@@ -119,7 +121,7 @@ The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt,
      - 863
      - 267
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and vdf_retire_glue on commit d4a08e3. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and vdf_retire_glue on commit d4a08e3. The binary64 conversions changed vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_glue, vdf_elem_glue and vdf_glue, and these partitions have not been synthesized alone since, so their rows give the figures from before that change. Their layouts on this tree are given under *Vilaine-DFPU*, *Measured results*, *Layout*. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
 
 Layout
 ------
@@ -129,7 +131,7 @@ Layout
 Glue dies
 ~~~~~~~~~
 
-A glue partition has many ports and few cells, and its port bits, at about 7 pins per micron of edge, set the die size. vdf_glue and vdf_unpack_glue, with 1,855 and 2,371 port bits, have a fixed die of 100 um by 100 um. ``syn/config.mk`` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um.
+A glue partition has many ports and few cells, and its port bits, at about 7 pins per micron of edge, set the die size. vdf_glue and vdf_unpack_glue, with 1,855 and 2,371 port bits, have a fixed die of 100 um by 100 um. ``syn/config.mk`` gives vdf_mul_glue, with 3,333 port bits, a die of 140 um by 140 um, and vdf_elem_glue, with 1,949 port bits on 9,715 cells, a die of 80 um by 80 um. The port bits were counted before the binary64 conversions, which added ports to the glues, and the dies were kept.
 
 Hold repair
 ~~~~~~~~~~~

@@ -354,7 +354,7 @@ Operations
      - ``i_op_int``
      - new status register, written at commit
 
-Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, or a status write whose rounding-mode field is above 4, completes as an illegal operation, which traps with cause 7 and writes nothing.
+Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, a binary64 conversion with a decimal128 format, or a status write whose rounding-mode field is above 4, completes as an illegal operation, which traps with cause 7 and writes nothing.
 
 Arithmetic follows IEEE 754-2008 with the following choices.
 
@@ -472,7 +472,7 @@ A conversion to binary64 rounds to 53 significant bits. Tininess is detected bef
      - the same quiet NaN
      - invalid
 
-A decimal payload is read as the section on registers states (a payload above 10^15-1 reads as zero), so every decimal64 payload fits the 51 bits. Examples under roundTiesToEven: 3E-324 gives 0x0000000000000001 with underflow and inexact, 8E-324 gives 0x0000000000000002, 2.225073858507201E-308 gives 0x000FFFFFFFFFFFFF with underflow and inexact, and under roundTowardPositive 0x0010000000000000, still with underflow because tininess is detected before rounding, 2.225073858507202E-308 gives 0x0010000000000001 with inexact only, and 1E+309 gives 0x7FF0000000000000 with overflow and inexact.
+A decimal payload is read as *Formats and rounding directions* states (a payload above 10^15-1 reads as zero), so every decimal64 payload fits the 51 bits. Examples under roundTiesToEven: 3E-324 gives 0x0000000000000001 with underflow and inexact, 8E-324 gives 0x0000000000000002, 2.225073858507201E-308 gives 0x000FFFFFFFFFFFFF with underflow and inexact, and under roundTowardPositive 0x0010000000000000, still with underflow because tininess is detected before rounding, 2.225073858507202E-308 gives 0x0010000000000001 with inexact only, and 1E+309 gives 0x7FF0000000000000 with overflow and inexact.
 
 Packed decimal
 ~~~~~~~~~~~~~~
@@ -667,7 +667,7 @@ An elementary operation books the multiplier cycles of its borrowed passes when 
      - 43
      - 61
 
-A binary64 conversion books the multiplier array in the fifth, sixth and seventh cycle after its issue and its round slot when it issues, so it never waits once issued. A stream of independent conversions issues one every three cycles, and a multiply, elementary operation or conversion at the head of the issue queue waits while one of the array cycles that it needs is booked.
+A binary64 conversion books the multiplier array in the fifth, sixth and seventh cycle after its issue and its round slot when it issues, so it never waits once issued. A multiply takes the array in the third cycle after its issue, and a decimal128 multiply also in the fourth. A stream of independent binary64 conversions issues one every three cycles, and a multiply, elementary operation or conversion at the head of the issue queue waits while one of the array cycles that it needs is booked.
 
 A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles (a decimal64 multiply up to three) for the multiplier cycles booked for the passes, and a multiply or add can find the announced round slot taken and wait for another, as behind any other booking.
 

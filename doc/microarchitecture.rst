@@ -26,6 +26,9 @@ An operation issues in cycle ``t``. Issue selects its operands in that cycle and
    * - vdf_cvt output
      - t+6
      - t+6
+   * - vdf_bin output
+     - t+18
+     - none (illegal)
    * - vdf_round entry E
      - pipe output cycle plus the hold
      - pipe output cycle plus the hold
@@ -33,7 +36,7 @@ An operation issues in cycle ``t``. Issue selects its operands in that cycle and
      - E+2
      - E+3
 
-The round exit cycle is the cycle in which the ``vdf_round`` output register holds the result. In that cycle the result drives the operation completion report, is bypassed to operand select, and is written into its completion buffer (CB) entry at the clock edge that ends the cycle. The decimal128 timing class covers every operation whose format field is decimal128, the conversions to decimal128 and the conversions to an integer.
+The round exit cycle is the cycle in which the ``vdf_round`` output register holds the result. In that cycle the result drives the operation completion report, is bypassed to operand select, and is written into its completion buffer (CB) entry at the clock edge that ends the cycle. The decimal128 timing class covers every operation whose format field is decimal128, the conversions to decimal128 and the conversions to an integer. A binary64 result forms a third class, with exit E+4.
 
 Records
 -------
@@ -79,7 +82,7 @@ The records are defined in ``vdf_pkg``, which also holds the field positions of 
 The rounding record
 ~~~~~~~~~~~~~~~~~~~
 
-The value of a finite record is ``(-1)^sign * coef * 10^exp``, where ``coef`` holds up to 36 BCD digits and ``sticky`` stands for nonzero digits below the least significant one. A record whose ``sticky`` is set carries at least p+1 significant digits, so the rounding digit of a full-precision result is always inside ``coef``. vdf_round finds the leading digit itself, so a pipe can hand over a coefficient with leading zeros.
+The value of a finite record is ``(-1)^sign * coef * 10^exp``, where ``coef`` holds up to 36 BCD digits and ``sticky`` stands for nonzero digits below the least significant one. A record whose ``sticky`` is set carries at least p+1 significant digits, so the rounding digit of a full-precision result is always inside ``coef``. vdf_round finds the leading digit itself, so a pipe can hand over a coefficient with leading zeros. A binary64 record carries N and a binary scale instead, described with vdf_round (*Binary64 results*).
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +90,7 @@ The value of a finite record is ``(-1)^sign * coef * 10^exp``, where ``coef`` ho
    * - Field
      - Meaning
    * - ``kind``
-     - decimal, integer, packed, status write, or none (illegal operation)
+     - decimal, integer, packed, status write, binary64, or none (illegal operation)
    * - ``d128``, ``bid``
      - destination format and encoding
    * - ``rmode``
@@ -220,9 +223,9 @@ The table books, for each future cycle up to ``RSV_HORIZON`` (25), the round ent
      - 0
      - 0
 
-A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. An elementary operation issues only when the multiplier rows are free in the cycles of its own pass slots, which a conversion issued in the cycle before it can hold, so it waits at most one cycle for them. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can wait until t+6 (a decimal64 multiply is held back only from t+3 to t+5). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, and a conversion issued before it has been checked against its pass slots, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
+A multiply issues only when its array input and multiplier exit are free in both the multiplier rows and the pass rows. An elementary operation issues only when the multiplier rows are free in the cycles of its own pass slots, which a binary64 conversion issued in the cycle before it can hold, so it waits at most one cycle for them. A multiply that reaches the IQ head in the five cycles after an elementary operation issues in cycle t can wait until t+6 (a decimal64 multiply is held back only from t+3 to t+5). A multiply issued before the elementary operation holds the array at most until t+3 and the multiplier exit at most until t+12, and a binary64 conversion issued before it has been checked against its pass slots, so the pass rows are always free when they are booked, and every pass is granted in the cycle it is requested. The pass rows are replaced when the next elementary operation issues and cleared by a flush that covers the operation. Slots that the arguments do not use stay empty.
 
-vdf_bin presents its three passes to vdf_mul in the second, third and fourth cycles after its ``i_valid`` and receives each product eight cycles later, with no request and no grant. A binary64 conversion therefore issues only when its three array inputs and three multiplier exits are free in the multiplier rows and in the pass rows, its entry and exit are free, and no borrow request is refused. A conversion that reaches the IQ head in the three cycles after an elementary operation issues in cycle t can wait until t+4. Conversions issue at most one every three cycles, and an independent stream of them issues exactly one every three, because the exits of two conversions three or more cycles apart never meet. A flush does not release the bookings of a conversion, and its cycles go unused.
+vdf_bin presents its three passes to vdf_mul in the second, third and fourth cycles after its ``i_valid`` and receives each product eight cycles later, with no request and no grant. A binary64 conversion therefore issues only when its three array inputs and three multiplier exits are free in the multiplier rows and in the pass rows, its entry and exit are free, and no borrow request is refused. A conversion that reaches the IQ head in the three cycles after an elementary operation issues in cycle t can wait until t+4. Binary64 conversions issue at most one every three cycles, and an independent stream of them issues exactly one every three, because the exits of two conversions three or more cycles apart never meet. A flush does not release the bookings of a conversion, and its cycles go unused.
 
 An add waits at issue when its arrival cycle is taken, because vdf_add cannot deliver two results in one cycle. A borrow request wins over a multiply or a binary64 conversion at the IQ head, and a refused one stops both from issuing until it is granted. At the top level no borrow request is refused.
 
@@ -1616,7 +1619,7 @@ Both directions compute P = M' * K+, where K+ is a ``BIN_CONST_DIGITS`` (KD, 48)
      - c
      - b
 
-For decimal64 to binary64, len is the number of significant digits of C, and the exponent of the leading digit less its minimum, q + len - 1 + 398, is split into 16c + f. The shift of 2 to 33 digits is applied in cycle u+1 by a digit barrel shifter.
+For decimal64 to binary64, len is the number of significant digits of C, and the exponent of the leading digit less its minimum, q + len - 1 + 398, is split into 16c + f. The shift of 2 to 32 digits is applied in cycle u+1 by a digit barrel shifter.
 
 Passes and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1775,7 +1778,7 @@ Of these 338 intervals, 62 contain sources on the grid. The 40 closest sources o
      - q = -165, 16 digits, x near 2^-497
      - 37
 
-Each distance scales by ten per constant digit while the thresholds stay, so the worst margin gives the smallest constant width. Binary64 to decimal64 sets it at 47 digits, and 48 digits leave a factor of 90. Any width from 35 to 51 digits takes three passes. At 47 digits the tables would hold 22,800 bits. The search runs in about 11 s on two processes, the check included.
+Each distance scales by ten per constant digit while the thresholds stay, so the worst margin gives the smallest constant width. Binary64 to decimal64 sets it at 47 digits, and 48 digits leave a factor of 90. Any width from 35 to 51 digits takes three passes. At 47 digits the tables would hold 22,800 bits.
 
 Committed worst cases
 ~~~~~~~~~~~~~~~~~~~~~

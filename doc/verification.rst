@@ -76,7 +76,7 @@ Elementary operations under traffic
 Binary64 conversions
 --------------------
 
-The tests of the binary64 conversions run every case in both decimal encodings and, unless stated, in all five rounding directions, and the scoreboard checks the report, the register write or integer result and the flags against the reference model.
+The tests of the binary64 conversions run every case in both decimal encodings and, unless stated, in all five rounding directions (``top_bin_latency`` and ``top_bin_fma_mix`` draw the direction and encoding at random), and the scoreboard checks the report, the register write or integer result and the flags against the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -99,6 +99,8 @@ The tests of the binary64 conversions run every case in both decimal encodings a
      - The cycles in vdf_bin and vdf_round and from dispatch to report, the spacing of independent conversion streams, and FMA streams with conversions against a model of the booking rules of the interface manual.
    * - ``top_bin_fma_mix``
      - An FMA stream with a conversion in every fourth item, which must take no more cycles than the array cycles of its operations. It fails and is listed as a known failure.
+
+``ctrl_bin_booking``, ``ctrl_bin_late`` and ``ctrl_bin_mix`` run the conversion bookings on vdf_issue with modelled pipes. ``ctrl_bin_booking`` issues conversions alone, with decimal128 formats that must be illegal, and before and after multiplies, elementary operations and other conversions, and checks each issue cycle and the spacing of conversion streams against the booking rules. ``ctrl_bin_late`` places late divide and elementary results of both formats from 4 cycles before to 6 cycles after the issue of a conversion. ``ctrl_bin_mix`` runs conversions in a random mix of adds, multiplies, divides, elementary operations and flushes.
 
 Every test also checks that each conversion leaves vdf_bin 15 cycles after it enters. ``make bin-search`` runs the search of the microarchitecture manual (*Binary64 conversion numerics*) that writes the worst cases, and is not in CI.
 
@@ -214,7 +216,7 @@ The issue-order proof compares tags only, with the operand and destination field
 Netlist simulation
 ------------------
 
-``make gate`` runs the whole block on the netlists of ``make synth`` in Icarus, with the Verilog cell models of the flow. The test starts from X, applies one reset cycle and then runs a short operation test. The test contains same-cycle dispatch on both lanes, a flush, traps, store backpressure and inexact elementary results. The reports, stores, traps and final status register are compared with the reference model. The test also checks that each paired dispatch, flush, trap and held store of its vectors took place.
+``make gate`` runs the whole block on the netlists of ``make synth`` in Icarus, with the Verilog cell models of the flow. The test starts from X, applies one reset cycle and then runs a short operation test. The test contains same-cycle dispatch on both lanes, a flush, traps, store backpressure, inexact elementary results and both binary64 conversions, with a signaling NaN and a dynamic-rounding underflow. The reports, stores, traps and final status register are compared with the reference model. The test also checks that each paired dispatch, flush, trap and held store of its vectors took place.
 
 ``GATE_FLAGS="--only rtl"`` runs the same test on the RTL as the Yosys front end reads it. ``GATE_FLAGS="--only top"`` runs ``top_smoke`` on the netlists in Verilator. ``make gate`` is not in CI, because it needs the netlists of ``make synth`` and the cell models of the flow.
 
@@ -223,7 +225,7 @@ The step registers of vdf_elem_prod and the operation word of vdf_elem are reset
 Mutants
 -------
 
-``make mutants`` applies each mutant of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that is meant to catch it. A mutant that no test can catch must be proved equivalent with eqy or waived with a written argument. Each draw takes half of its lines from control files and half from datapath files. The draw over the older-load lookup is the exception, because that change added control lines only.
+``make mutants`` applies each mutant of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that is meant to catch it. A mutant that no test can catch must be proved equivalent with eqy or waived with a written argument. Each draw takes half of its lines from control files and half from datapath files. The draws over the older-load lookup and the register-only producer picks are the exceptions, because those changes added control lines only.
 
 ``dv/mutants/planted.tsv`` lists test bugs chosen by hand. Each is a one-line edit with the test that must fail on it, for example a status register that records the trap cause and tag one cycle late (``top_trap_timing``). P05 loads the shared BCD to binary encoder for a binary64 result one stage late, so the result reads the value of the previous load (``top_bin_encoder``). ``make mutants`` applies each to a copy and runs its test.
 
@@ -249,7 +251,7 @@ M71 clears a flag of vdf_elem in cycles where the flag is not read. eqy cannot p
 
 M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem_log catches it by checking the five-digit estimate against its digits and carry bits, and before that assertion the row survived ``unit_elem``. The sum is a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules.
 
-M90 drops the product-exit bookings of a binary64 conversion. The result is the same in every state reached from reset: a conversion pass and every other product that can meet it at the exit take 8 cycles, so their entry bookings already meet, and the decimal128 multiply, which takes 10 cycles, meets the conversion at its two entry cycles whenever the exits meet. Before the assertion ``a_bin_exits`` of vdf_reserve the row survived ``ctrl_bin_booking``, and eqy cannot prove it because the exit tables of the two designs differ and the proof starts from any state of them. The assertion checks that a conversion books each product exit one multiply latency after its pass entry, and ``ctrl_bin_booking`` now fails on the row.
+M90 drops the product-exit bookings of a binary64 conversion. The result is the same in every state reached from reset: a conversion pass and every other product that can meet it at the exit take 8 cycles, so their entry bookings already meet, and a decimal128 multiply, whose product takes 10 cycles, shares at least one of its two array cycles with the conversion whenever their exits meet. Before the assertion ``a_bin_exits`` of vdf_reserve the row survived ``ctrl_bin_booking``, and eqy cannot prove it because the exit tables of the two designs differ and the proof starts from any state of them. The assertion checks that a conversion books each product exit one multiply latency after its pass entry, and ``ctrl_bin_booking`` now fails on the row.
 
 The trap cause of vdf_round moved into a function of vdf_round_pkg that the binary64 stage also calls, so M20 and M23 apply the same faults to the function's lines and reach both result kinds.
 
