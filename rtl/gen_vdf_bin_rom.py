@@ -13,7 +13,7 @@ PARAM = re.compile(r"^\s*localparam\s+int\s+(\w+)\s*=\s*([^;]+);", re.MULTILINE)
 
 
 # Integer localparams of a package, with expressions over earlier names. A parameter whose
-# expression goes beyond + - * is skipped, and fails later only if a table needs it.
+# expression goes beyond + - * ** is skipped, and fails later only if a table needs it.
 def read_params(path, known):
     params = dict(known)
     for name, text in PARAM.findall(Path(path).read_text()):
@@ -34,9 +34,15 @@ def evaluate(node, names):
     if isinstance(node, ast.BinOp):
         left = evaluate(node.left, names)
         right = evaluate(node.right, names)
-        operations = {ast.Add: left + right, ast.Sub: left - right, ast.Mult: left * right}
-        if type(node.op) in operations:
-            return operations[type(node.op)]
+        if isinstance(node.op, ast.Add):
+            return left + right
+        if isinstance(node.op, ast.Sub):
+            return left - right
+        if isinstance(node.op, ast.Mult):
+            return left * right
+        # negative powers are refused, because they are not integers
+        if isinstance(node.op, ast.Pow) and right >= 0:
+            return left ** right
     raise ValueError(f"gen_vdf_bin_rom: unsupported parameter expression {ast.dump(node)}")
 
 
@@ -55,44 +61,51 @@ def floor_log(value, base):
 
 
 # Binary64 to decimal64: K+ = floor(2^(step c) / 10^d) + 1 with floor(...) of exactly KD digits.
-def b2d_table(p):
-    kd = p["BIN_CONST_DIGITS"]
-    step = 2 ** p["B2D_FINE_W"]
+def b2d_table(params):
+    kd = params["BIN_CONST_DIGITS"]
+    step = 2 ** params["B2D_FINE_W"]
     table = []
-    for index in range(p["B2D_ENTRIES"]):
-        coarse = p["B2D_COARSE_MIN"] + index
+    for index in range(params["B2D_ENTRIES"]):
+        coarse = params["B2D_COARSE_MIN"] + index
         scale = floor_log(Fraction(2) ** (step * coarse), 10) - (kd - 1)
         exact = Fraction(2) ** (step * coarse) / Fraction(10) ** scale
         floor = math.floor(exact)
-        assert digits(floor) == kd, (coarse, floor)
+        if digits(floor) != kd:
+            raise ValueError(f"b2d coarse {coarse}: floor {floor} does not have {kd} digits")
         constant = floor + 1
-        assert constant > exact
-        assert digits(constant) == kd, (coarse, constant)
+        if constant <= exact:
+            raise ValueError(f"b2d coarse {coarse}: constant {constant} is not above the value")
+        if digits(constant) != kd:
+            raise ValueError(f"b2d coarse {coarse}: constant {constant} does not have {kd} digits")
         table.append((index, constant, scale))
     return table
 
 
 # Decimal64 to binary64: b = floor(g log2 10) + 1 and K+ = floor(10^(g+KD) / 2^b) + 1.
-def d2b_table(p):
-    kd = p["BIN_CONST_DIGITS"]
+def d2b_table(params):
+    kd = params["BIN_CONST_DIGITS"]
     table = []
-    for index in range(p["D2B_ENTRIES"]):
-        power = p["D2B_STEP"] * index + p["D2B_EXP_BASE"]
+    for index in range(params["D2B_ENTRIES"]):
+        power = params["D2B_STEP"] * index + params["D2B_EXP_BASE"]
         scale = floor_log(Fraction(10) ** power, 2) + 1
-        assert Fraction(1, 2) <= Fraction(10) ** power / Fraction(2) ** scale < 1
+        if not Fraction(1, 2) <= Fraction(10) ** power / Fraction(2) ** scale < 1:
+            raise ValueError(f"d2b power {power}: 10^power / 2^{scale} is not in [1/2, 1)")
         exact = Fraction(10) ** (power + kd) / Fraction(2) ** scale
         constant = math.floor(exact) + 1
-        assert constant > exact
-        assert 5 * 10 ** (kd - 1) < constant <= 10 ** kd, (power, constant)
+        if constant <= exact:
+            raise ValueError(f"d2b power {power}: constant {constant} is not above the value")
+        if not 5 * 10 ** (kd - 1) < constant <= 10 ** kd:
+            raise ValueError(f"d2b power {power}: constant {constant} is out of its range")
         # a constant of 10^KD would not fit the KD digits of the port
-        assert digits(constant) == kd, (power, constant)
+        if digits(constant) != kd:
+            raise ValueError(f"d2b power {power}: constant {constant} does not have {kd} digits")
         table.append((index, constant, scale))
     return table
 
 
-def render(name, index_type, index_width, table, p):
-    kd = p["BIN_CONST_DIGITS"]
-    scale_width = p["BIN_SCALE_W"]
+def render(name, index_type, index_width, table, params):
+    kd = params["BIN_CONST_DIGITS"]
+    scale_width = params["BIN_SCALE_W"]
     lines = [
         HEADER,
         f"module {name}",
@@ -111,7 +124,8 @@ def render(name, index_type, index_width, table, p):
     lines += ["      default: return '0;", "    endcase", "  endfunction", ""]
     lines += [f"  function automatic bin_scale_t scale({index_type} index);", "    case (index)"]
     for index, _, scale in table:
-        assert -2 ** (scale_width - 1) <= scale < 2 ** (scale_width - 1), (name, index, scale)
+        if not -2 ** (scale_width - 1) <= scale < 2 ** (scale_width - 1):
+            raise ValueError(f"{name} index {index}: scale {scale} does not fit {scale_width} bits")
         sign = "-" if scale < 0 else ""
         lines.append(f"      {index_width}'d{index}: return {sign}{scale_width}'sd{abs(scale)};")
     lines += ["      default: return '0;", "    endcase", "  endfunction", ""]
@@ -137,14 +151,17 @@ def main():
         raise SystemExit("gen_vdf_bin_rom: verible-verilog-format not found")
 
     # the packages are always read from the source folder, next to this script
-    p = load_params(Path(__file__).parent)
-    assert 2 ** p["B2D_INDEX_W"] >= p["B2D_ENTRIES"]
-    assert 2 ** p["D2B_INDEX_W"] >= p["D2B_ENTRIES"]
+    params = load_params(Path(__file__).parent)
+    for side in ("B2D", "D2B"):
+        if 2 ** params[f"{side}_INDEX_W"] < params[f"{side}_ENTRIES"]:
+            raise SystemExit(f"gen_vdf_bin_rom: {side}_INDEX_W cannot index {side}_ENTRIES entries")
 
     folder = Path(args.rtl)
     paths = [folder / "vdf_bin_b2d_rom.sv", folder / "vdf_bin_d2b_rom.sv"]
-    paths[0].write_text(render("vdf_bin_b2d_rom", "b2d_index_t", p["B2D_INDEX_W"], b2d_table(p), p))
-    paths[1].write_text(render("vdf_bin_d2b_rom", "d2b_index_t", p["D2B_INDEX_W"], d2b_table(p), p))
+    paths[0].write_text(render("vdf_bin_b2d_rom", "b2d_index_t", params["B2D_INDEX_W"],
+                               b2d_table(params), params))
+    paths[1].write_text(render("vdf_bin_d2b_rom", "d2b_index_t", params["D2B_INDEX_W"],
+                               d2b_table(params), params))
     subprocess.run([formatter, "--inplace", *map(str, paths)], check=True)
 
 

@@ -26,7 +26,6 @@ module vdf_bin
   localparam int KD = BIN_CONST_DIGITS;
   localparam int SLICE = MUL_B_DIGITS;
   localparam int SLICE_W = 4 * SLICE;
-  localparam int PASS_CONST_DIGITS = BIN_PASSES * SLICE;
   localparam int PAYLOAD_DIGITS = DIGITS_D64 - 1;
 
   // stage numbers count cycles from the input
@@ -38,19 +37,12 @@ module vdf_bin
   // P is kept from the lowest digit that a sticky bit reads up to the top of N
   localparam int SUM_LOW = D2B_NOISE_DIGITS;
   localparam int SUM_TOP = KD + D2B_N_DIGITS;
-  localparam int SUM_DIGITS = SUM_TOP - SUM_LOW;
 
   // leading digit of a binary64 to decimal64 product, and its window
   localparam int LEAD_MIN = KD - 1;
   localparam int LEAD_MAX = KD + B2D_SOURCE_DIGITS - 1;
   localparam int WINDOW_LOW_MIN = LEAD_MIN - BIN_WINDOW_DIGITS + 1;
-  localparam int EXTRACT_DIGITS = SUM_TOP - WINDOW_LOW_MIN;
   localparam int WINDOW_W = 4 * BIN_WINDOW_DIGITS;
-
-  typedef logic [4*B2D_SOURCE_DIGITS-1:0] source_t;
-  typedef logic [4*PASS_CONST_DIGITS-1:0] pass_const_t;
-  typedef logic [SUM_DIGITS*4-1:0] sum_t;
-  typedef logic [EXTRACT_DIGITS*4-1:0] extract_t;
 
   // a NaN payload is multiplied by 10^KD, so it comes back as N
   localparam pass_const_t NAN_CONST = pass_const_t'(1) << (4 * KD);
@@ -205,9 +197,9 @@ module vdf_bin
   end
 
   // passes, low constant slice first
-  logic                                    pass_valid_r;
-  pass_t                                   pass_r;
-  logic  [4*(PASS_CONST_DIGITS-SLICE)-1:0] const_rest_r;
+  logic                                        pass_valid_r;
+  pass_t                                       pass_r;
+  logic  [4*(BIN_PASS_CONST_DIGITS-SLICE)-1:0] const_rest_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pass_valid_r <= 1'b0;
@@ -219,7 +211,7 @@ module vdf_bin
       pass_r.tag   <= meta_r[1].tag;
       pass_r.a     <= shifted;
       pass_r.b     <= constant[SLICE_W-1:0];
-      const_rest_r <= constant[4*PASS_CONST_DIGITS-1:SLICE_W];
+      const_rest_r <= constant[4*BIN_PASS_CONST_DIGITS-1:SLICE_W];
     end else begin
       pass_r.b     <= const_rest_r[SLICE_W-1:0];
       const_rest_r <= const_rest_r >> SLICE_W;
@@ -229,7 +221,7 @@ module vdf_bin
   assign o_pass_valid = pass_valid_r;
   assign o_pass = pass_r;
 
-  // first product above the digits that are P's own
+  // first product, digits 17 to 50
   coef_t first_r;
 
   always_ff @(posedge i_clk) begin
@@ -242,10 +234,10 @@ module vdf_bin
   logic                middle_carry;
   logic  [SLICE_W-1:0] middle_high;
   logic  [SLICE_W-1:0] middle_high_plus;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                middle_all_nine;
   logic                middle_high_carry;
   logic                middle_high_carry_plus;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                middle_all_nine;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // second product, digits 17 to 67 of P
@@ -388,7 +380,7 @@ module vdf_bin
 
   assign last = meta_r[EXTRACT_STAGE];
   assign window = WINDOW_W'(extract_r >> {lead_r, 2'b00});
-  assign n_value = extract_r[4*EXTRACT_DIGITS-1:4*(KD-WINDOW_LOW_MIN)];
+  assign n_value = extract_r[4*BIN_EXTRACT_DIGITS-1:4*(KD-WINDOW_LOW_MIN)];
 
   always_comb begin
     ctl = '0;
@@ -422,14 +414,29 @@ module vdf_bin
   assign o_valid = valid_r[STAGES];
   assign o_rnd   = out_r;
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (STAGES == EXTRACT_STAGE + 1);
-    assert (WINDOW_LOW_MIN >= B2D_NOISE_DIGITS + 1);
-    assert (KD < PASS_CONST_DIGITS && SUM_TOP < PROD_DIGITS + 2 * SLICE);
-    assert (D2B_NOISE_DIGITS + D2B_STEP <= KD);
+  // parameter checks
+  if (STAGES != EXTRACT_STAGE + 1) begin : g_stage_check
+    $error("BIN_LAT must end one stage after the extraction registers");
   end
 
+  if (WINDOW_LOW_MIN < B2D_NOISE_DIGITS + 1) begin : g_window_check
+    $error("the lowest binary64 to decimal64 window must start above the noise digits");
+  end
+
+  if (KD >= BIN_PASS_CONST_DIGITS || SUM_TOP >= PROD_DIGITS + 2 * SLICE) begin : g_pass_check
+    $error("the constant and its product with the source must fit the borrowed passes");
+  end
+
+  if (D2B_NOISE_DIGITS + D2B_STEP > KD) begin : g_sticky_check
+    $error("every decimal64 to binary64 sticky range must lie below N");
+  end
+
+  if (BIN_SUM_DIGITS != SUM_TOP - SUM_LOW || BIN_EXTRACT_DIGITS != SUM_TOP - WINDOW_LOW_MIN)
+  begin : g_width_check
+    $error("the sum and extraction widths of vdf_bin_pkg must match the digit positions of P");
+  end
+
+`ifndef SYNTHESIS
   a_binary_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> op_pipe(
       i_upk.ctl.op
@@ -454,7 +461,7 @@ module vdf_bin
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && to_bin && a_finite |->
       length != '0 && a.coef[COEF_W-1:4*DIGITS_D64] == '0 &&
-      int'(a.exp) >= QMIN_D64 && int'(a.exp) <= QMAX_D64);
+      int'(a.exp) >= QMIN_D64 && int'(a.exp) <= QMAX_D64 && int'(d2b_index) < D2B_ENTRIES);
 
   // products return exactly when due
   a_products :
@@ -464,6 +471,10 @@ module vdf_bin
   a_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass_valid == |valid_r[BIN_PASS_FIRST+:BIN_PASSES]);
+
+  a_middle_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[SUM_STAGE-2] |-> !middle_high_carry && !(middle_carry && middle_high_carry_plus));
 
   a_sum_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

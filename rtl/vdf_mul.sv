@@ -348,19 +348,22 @@ module vdf_mul
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold_valid_r |-> !i_valid && !i_pass_valid && !i_bin_pass_valid);
 
+  a_multiply_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !ctl.illegal && op_pipe(
       ctl.op
   ) == PIPE_MUL);
 
-  // one result per cycle
+  a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_valid && (o_pass_valid || o_bin_pass_valid)));
 
+  a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_valid, o_pass_valid, o_bin_pass_valid}
   ));
 
   // borrowed product is 51 digits
+  a_borrowed_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       prod_valid && prod_kind == PASS_BORROWED |-> prod[WIDE_W-1:PROD_DIGITS*4] == '0);
 `endif

@@ -113,10 +113,12 @@ module vdf_reserve
   logic                      elem_due;
   logic                      borrow_wait;
 
-  if (LEAD_ENTRY <= ENTRY_REACH || LEAD_ENTRY + RND_LAT_D64 <= RSV_ISSUE_REACH ||
-      BIN_ENTRY + RND_LAT_B64 > RSV_ISSUE_REACH)
-  begin : g_lead_check
+  if (LEAD_ENTRY <= ENTRY_REACH || LEAD_ENTRY + RND_LAT_D64 <= RSV_ISSUE_REACH) begin : g_lead_check
     $error("ELEM_LEAD must reach past every round slot that issue books");
+  end
+
+  if (BIN_ENTRY + RND_LAT_B64 > RSV_ISSUE_REACH) begin : g_bin_reach_check
+    $error("RSV_ISSUE_REACH must cover the round slot of a binary64 conversion");
   end
 
   // first free add hold

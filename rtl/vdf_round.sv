@@ -483,8 +483,8 @@ module vdf_round
   data_t bid_data;
 
   // The to-integer conversions share the decimal128 BID converter, which is why they are booked
-  // in the decimal128 timing class whatever their source format. A binary64 result loads it in the
-  // same cycle after entry.
+  // in the decimal128 timing class whatever their source format. A binary64 result loads it one
+  // cycle after entry, as a decimal128 BID result does.
   assign enc_load_dec = align_valid_r && wide &&
                         ((align_r.ctl.bid && align_r.ctl.kind == KIND_DEC) || int_convert);
   assign enc_load_bin = align_valid_r && binary;

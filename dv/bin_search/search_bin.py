@@ -35,10 +35,10 @@ QMIN = PARAMS["QMIN_D64"]
 QMAX = QMIN + 767
 
 # product digits below the rounding record, and the detection thresholds in product units
-B2D_IGNORED = 27
+B2D_IGNORED = PARAMS["B2D_NOISE_DIGITS"]
 B2D_THRESHOLD = Fraction(11, 10) * 10**B2D_IGNORED
-D2B_IGNORED = 19
-WINDOW = 18
+D2B_IGNORED = PARAMS["D2B_NOISE_DIGITS"]
+WINDOW = PARAMS["BIN_WINDOW_DIGITS"]
 WORST_COUNT = 40
 SCAN_LENGTH = 2**14
 
