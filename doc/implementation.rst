@@ -40,7 +40,7 @@ Partitions
 
 ``make pnr`` lays out one partition per run, from the config and SDC of ``make synth``. A partition must stay under 40,000 cells. A larger unit is therefore laid out as its own sub-modules, cut where the ports of each are registered on one side. The remaining logic of the unit is cut out with Yosys's ``submod`` as ``<unit>_glue`` and laid out with ``make pnr-<unit>_glue``. ``vdf_glue`` is the logic of vdf_top between its units.
 
-The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_bin, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue, vdf_elem_iter, vdf_elem_prod, vdf_elem_log, vdf_elem_final, vdf_elem_glue and vdf_glue. The partitions that are whole units have the cells of the synthesis table. The others are given below from ``make synth-<partition>``.
+The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt, vdf_bin, vdf_round, vdf_lsq, vdf_div, vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_regfile_slice, vdf_retire_glue, vdf_elem_iter, vdf_elem_prod, vdf_elem_log, vdf_elem_final, vdf_elem_glue and vdf_glue. The partitions that are whole units have the cells of the synthesis table (*Vilaine-DFPU*, *Measured results*, *Synthesis*). The others are given below from ``make synth-<partition>``.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +145,7 @@ The partitions laid out before the limit was raised finished their repair under 
 Run times
 ~~~~~~~~~
 
-The run times below are the wall-clock times of ``make pnr`` for the layouts of the layout table.
+The run times below are the wall-clock times of ``make pnr`` for the layouts of the layout table (*Vilaine-DFPU*, *Measured results*, *Layout*). The layouts made for the binary64 conversions ran three or four at a time, each on 2 cores of one machine, and the times of vdf_bin and vdf_round were not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -153,29 +153,33 @@ The run times below are the wall-clock times of ``make pnr`` for the layouts of 
    * - Partition
      - Run time
    * - vdf_add
-     - about 3 hours
+     - 36 minutes
    * - vdf_round
-     - about 3 hours
+     - not recorded
+   * - vdf_bin
+     - not recorded
+   * - vdf_mul_glue
+     - 57 minutes, after a first run that the machine stopped at its memory limit in detailed routing
    * - vdf_hold
      - about 20 minutes
    * - vdf_cvt
-     - about 20 minutes
+     - 9 minutes
    * - vdf_unpack_lane
-     - about 100 minutes
+     - 15 minutes
    * - vdf_glue
-     - about 40 minutes
+     - 13 minutes
    * - vdf_issue
-     - 2 hours 39 minutes
+     - 37 minutes
    * - vdf_div
      - about 3 hours 50 minutes
    * - vdf_unpack_glue
-     - 26 minutes
+     - 15 minutes
    * - vdf_elem_final
      - 25 minutes
    * - vdf_regfile_slice
      - 112 minutes
    * - vdf_elem_glue
-     - 93 minutes
+     - 36 minutes
    * - vdf_elem_log
      - 2 hours 54 minutes
    * - vdf_mul_subtree
@@ -185,7 +189,7 @@ The run times below are the wall-clock times of ``make pnr`` for the layouts of 
    * - vdf_mul_sum
      - about 2 hours 40 minutes
    * - vdf_unpack_convert
-     - 78 minutes
+     - 57 minutes
    * - vdf_elem_iter
      - 2 hours 6 minutes
    * - vdf_retire_glue
@@ -198,7 +202,7 @@ Netlist checks
 
 The RTL can change after a partition is laid out. ``make netlist-check-<partition> GOLD_SYNTH=<folder>`` compares the netlist of ``make synth-<partition>`` on this tree with the one in the synthesis folder of the commit that was laid out. The two are first compared as text without comments, attributes and blank lines, and a match is reported as "same". When they differ, the check proves them equivalent with Yosys and ABC over the cell functions of the Liberty files, with the flops matched by register name, and reports "equivalent".
 
-Synthesis numbers the registers of a glue partition or leaves some unnamed. ``NETLIST_MAP``, by default ``syn/netlist_map/<partition>.map``, renames the numbered registers and glue ports of the new netlist to those laid out. ``syn/glue_register_map.py`` pairs the registers of two glues by the wires they drive. The maps of vdf_elem_glue and vdf_mul_glue fit the glue files of one run of the glue step, because the numbering of unnamed glue ports changes from run to run. vdf_elem_glue is checked with the map of its numbered registers and glue ports, vdf_mul_glue with the map of its numbered registers, and vdf_mul_sum with the map of six unnamed registers.
+Synthesis numbers the registers of a glue partition or leaves some unnamed. ``NETLIST_MAP``, by default ``syn/netlist_map/<partition>.map``, renames the numbered registers and glue ports of the new netlist to those laid out. ``syn/glue_register_map.py`` pairs the registers of two glues by the wires they drive. The maps of vdf_elem_glue and vdf_mul_glue fit the glue files of one run of the glue step, because the numbering of unnamed glue ports changes from run to run. vdf_elem_glue is checked with the map of its numbered registers and glue ports, vdf_mul_glue with the map of its numbered registers, and vdf_mul_sum with the map of six unnamed registers. The maps of vdf_issue, vdf_elem_glue and vdf_mul_glue were made for their release 1.0 layouts. These partitions were laid out again for the binary64 conversions, so a check against the new layouts that needs more than a text match needs new maps, which have not been made.
 
 For the layouts before commit e8deb3c, the reference is the netlist of ``make synth-<partition>`` on commit e8deb3c, which is the same as theirs after dropping comments and attributes. For later layouts it is the layout's own synthesized netlist.
 

@@ -258,7 +258,7 @@ The trap cause of vdf_round moved into a function of vdf_round_pkg that the bina
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken on commit abf2832 in a fresh clone with an empty HOME, with the run pinned to 2 cores of a machine whose other 6 cores were running layouts. The earlier runs on 4 and 8 cores were made before the binary64 conversions and are not repeated here.
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken on commit 1f4f63d in a fresh clone with an empty HOME, with the run pinned to 2 cores of a machine whose other 6 cores were running layouts. The earlier runs on 4 and 8 cores were made before the binary64 conversions and are not repeated here.
 
 .. list-table::
    :header-rows: 1
@@ -266,20 +266,20 @@ Continuous integration
    * - Target
      - 2 cores (s)
    * - lint
-     - 12
+     - 16
    * - elab
-     - 13
+     - 18
    * - test
-     - 419
+     - 480
    * - coverage
      - 3
    * - formal
-     - 52
+     - 51
    * - formal-sim
      - 19
    * - mutants
-     - 825
+     - 928
    * - accuracy
-     - 559
+     - 607
    * - total, with the tool check
-     - 1,905
+     - 2,122

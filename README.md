@@ -5,29 +5,31 @@ Vilaine-DFPU is an IEEE 754-2008 decimal floating-point unit for decimal64 and d
 ```
  op lane ---> vdf_issue ---> vdf_unpack --+--> vdf_add --> vdf_hold --+
               IQ 8           3 lanes      +--> vdf_mul <----------+   |
-              scoreboard     DPD, BID     |    8/10 cycles        |   |
-              reservations   decode       +--> vdf_div ---------- | --+--> vdf_round ---> vdf_retire ---> completion
-              late results                |    digit recurrence   |   |    2/3 cycles     CB 16, RF 32x128,   report
-                 ^                        +--> vdf_elem ----------+   |    DPD, BID       status register
-                 |                        |    borrowed passes        |    encode         commit x2, flush, trap
+              scoreboard     DPD, BID,    |    8/10 cycles        |   |
+              reservations   binary64     +--> vdf_div ---------- | --+--> vdf_round ---> vdf_retire ---> completion
+              late results   decode       |    digit recurrence   |   |    2/3/4 cycles   CB 16, RF 32x128,   report
+                 ^                        +--> vdf_elem ----------+   |    DPD, BID,      status register
+                 |                        |    borrowed passes    |   |    binary64       commit x2, flush, trap
+                 |                        +--> vdf_bin -----------+   |    encode              |
+                 |                        |    binary64, 3 passes     |                        |
                  |                        +--> vdf_cvt ---------------+                        |
  mem lane ---> vdf_lsq 16 <-- load data                     store data (at commit) <-----------+--> load-store unit
                  |---> load completion
 ```
 
-The interface is specified in the interface manual (*Interface*), the units in the microarchitecture manual (*Microarchitecture*), whose section *Elementary function numerics* gives the numerical analysis of exp, ln, log10 and 10^x, and the review of the architecture in *Design review*. The testbenches and checks are described in the verification manual (*Verification*), and the synthesis and layout flow in the implementation manual (*Implementation*). The manuals are in `doc`. Software sees the status register through `include/vdf_regs.h`.
+The interface is specified in the interface manual (*Interface*), the units in the microarchitecture manual (*Microarchitecture*), whose sections *Elementary function numerics* and *Binary64 conversion numerics* give the numerical analysis of exp, ln, log10 and 10^x and of the binary64 conversions, and the review of the architecture in *Design review*. The testbenches and checks are described in the verification manual (*Verification*), and the synthesis and layout flow in the implementation manual (*Implementation*). The manuals are in `doc`. Software sees the status register through `include/vdf_regs.h`.
 
-## Release 1.0
+## Release
 
-This tree is release 1.0 of Vilaine-DFPU. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`. `make synth` meets setup and hold at the slow and fast corners, `make gate` passes on its netlists, and `make pnr` has laid out all 21 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner. Each figure under Measured results names the make target that measured it.
+This tree is release 1.0 of Vilaine-DFPU with correctly rounded conversion between binary64 and decimal64 added, the first item of the later work of the requirements. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `make pnr` has laid out 21 of the 22 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner, 11 of them for the binary64 conversions, and vdf_div keeps a layout of an earlier netlist. Each figure under Measured results names the make target that measured it.
 
-Three figures of the requirements are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, and `.ci/run` takes 33 minutes on 2 cores against the half hour aimed at. The later work of the requirements is not part of this release: correctly rounded conversion between binary64 and decimal64, residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
+Four figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, and `.ci/run` takes 35 minutes on 2 cores against the half hour aimed at. The rest of the later work of the requirements is not built: residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
 ## Features
 
 Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the top level.
 
-- Both lanes, the 8-entry issue queue with its scoreboard over the completion buffer and the older loads, operand bypass from the round output and the load-data port, and the reservation table for round slots, the holding line, the add arrival, the multiplier array, the late results of the divider and the elementary unit, and the borrowed passes and announced result of an elementary operation, which are booked ahead so that neither waits.
+- Both lanes, the 8-entry issue queue with its scoreboard over the completion buffer and the older loads, operand bypass from the round output and the load-data port, and the reservation table for round slots, the holding line, the add arrival, the multiplier array, the late results of the divider and the elementary unit, the borrowed passes and announced result of an elementary operation, and the passes and round slots of a binary64 conversion, which are booked ahead so that none of them waits.
 - Decode of every bit pattern of the four encodings, including non-canonical declets, out-of-range BID coefficients and NaN payloads.
 - Add, subtract, quiet and signaling compare, minimum, maximum, quantize, rescale, round to integral (both), copy, negate and abs.
 - Multiply and fused multiply-add on a 34-by-17-digit BCD array with three registered BCD-4221 carry-save sub-trees, one decimal64 operation per cycle, decimal128 in two passes, and exact product-plus-addend alignment before rounding.
@@ -36,22 +38,24 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 - Conversions between decimal64 and decimal128, between DPD and BID, to and from signed and unsigned 64-bit integers, and to and from packed decimal with digit and sign validation.
 - Rounding in the five directions with preferred exponents, clamping, overflow, underflow and subnormal results, and canonical DPD and BID encoding of every result.
 - Status read and write with dynamic rounding and trap enables, traps reported at completion and taken at commit, and data exceptions and illegal operations that always trap and write nothing.
+- Correctly rounded conversion between binary64 and decimal64 in both directions, in every rounding direction and both decimal encodings, with the binary64 image in the integer field of the operation and of the report. The fine part of the exponent is applied exactly, as a binary shift ahead of the shared BID decoder or a digit shift of the coefficient, and the coarse part picks one of 114 constants of 48 digits, rounded up, whose product with the source takes three borrowed multiplier passes booked at issue. The rounding record is exact or off the rounding boundaries by construction, which an exhaustive continued-fraction search over every exponent proves, and binary64 results are rounded in a fourth stage of vdf_round after the shared BCD-to-binary encoder.
 - The 16-entry completion buffer, two commit lanes, the 16-entry load and store queue with stores released at commit, and flush at any tag, including a divide or elementary operation in flight and its borrowed passes.
 
 ## Building and testing
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/vdf_top.f`. It also runs `rtl/gen_vdf_elem_pkg.py` and fails unless its output matches the committed vdf_elem tables byte for byte. |
+| `make lint` | Verilator `-Wall` and slang on `rtl/vdf_top.f`. It also runs `rtl/gen_vdf_elem_pkg.py` and `rtl/gen_vdf_bin_rom.py` and fails unless their output matches the committed vdf_elem and vdf_bin tables byte for byte. |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets. |
-| `make test` | Builds the seven testbenches side by side and runs every test in `dv/tests.txt`. |
-| `make accuracy` | Runs the elementary-function accuracy target through the top-level testbench. |
+| `make test` | Builds the eight testbenches side by side and runs every test in `dv/tests.txt`. |
+| `make accuracy` | Runs the accuracy targets of the elementary functions and the binary64 conversions through the top-level testbench. |
 | `make coverage` | Checks line, branch and cover-point coverage of the RTL on testbenches built with Verilator coverage, reusing the runs of `make test` that are unchanged. |
 | `make formal` | SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue, side by side. |
 | `make formal-sim` | Runs the proved properties as concurrent assertions in Verilator under random legal stimulus. |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) and runs the test that catches it, or proves it equivalent with eqy. Each bug of `dv/mutants/planted.tsv` must make its named test fail. |
 | `make gate` | Runs the whole block on the netlists of `make synth` in Icarus and compares it with the reference model (not in CI, because it needs the netlists and cell models of the flow). |
-| `make model-check` | Checks the C reference model against Python's decimal module in 37 s (not in CI, because it checks the model rather than the RTL, and the model changes seldom). |
+| `make model-check` | Checks the C reference model against Python's decimal module, and its binary64 conversions against exact rational arithmetic, in 20 s (not in CI, because it checks the model rather than the RTL, and the model changes seldom). |
+| `make bin-search` | Finds the exact smallest distance of the binary64 and decimal64 sources of every exponent range to their rounding boundaries, checks it against the exactness threshold of vdf_bin, and writes the 40 closest sources of each direction to `dv/tests/cases/bin_worst.txt` (not in CI, because it checks the constants rather than the RTL; it takes 13 s). |
 | `make elem-model` | Checks the bit-accurate model of the vdf_elem datapath against Python's decimal module (not in CI, because it takes 14 minutes on 2 cores). |
 | `make synth` | Synthesizes each unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7 and times them at the slow (WC) and fast (BC) corners (not in CI, because it needs the OpenROAD flow and takes 35 minutes on 8 cores). |
 | `make pnr` | Lays out each partition of `PNR_PARTITIONS` through detailed routing and times it with extracted parasitics at both corners (not in CI, because one partition takes 20 minutes to 4 hours). |
@@ -89,6 +93,11 @@ Pairs of figures are decimal64 and decimal128.
 | ln and log10, cycles in vdf_elem in every top-level test (worst) | at most 43, 61 (interface manual) | 43, 61 | `make test` | every top_* test |
 | conversions, cycles in vdf_cvt | 3 | 3 | `make test` | top_cvt_latency |
 | conversions, dispatch to report | 9, 10 (interface manual) | 9, 10, and 10 for every to-integer conversion | `make test` | top_cvt_latency |
+| binary64 to decimal64, cycles in vdf_bin and in vdf_round | 15, 2 (interface manual) | 15, 2 | `make test` | top_bin_latency |
+| decimal64 to binary64, cycles in vdf_bin and in vdf_round | 15, 4 (interface manual) | 15, 4 | `make test` | top_bin_latency |
+| binary64 conversions, dispatch to report (to decimal64, to binary64) | at most 24 from issue; 21, 23 from dispatch (interface manual) | 21, 23 from dispatch into an empty queue | `make test` | top_bin_latency |
+| independent stream of binary64 conversions | one per 3 cycles (3 passes) | one per 3.00 cycles | `make test` | top_bin_latency |
+| FMA stream with a binary64 conversion in every fourth item | no cycle beyond the array cycles, 144 cycles for 72 FMAs and 24 conversions | 168 cycles (missed, see the known issues) | `make test` | top_bin_fma_mix |
 | decimal64 adds with one load per cycle | 1 per cycle | 1.000 | `make test` | top_throughput |
 | decimal64 FMA with one load per cycle, real multiplier | 1 per cycle | 1.000 (data after 13 cycles) | `make test` | top_mul_throughput |
 | F F F F A pattern, real pipes | 1 per cycle | 1.000 | `make test` | top_mul_throughput |
@@ -106,17 +115,21 @@ Pairs of figures are decimal64 and decimal128.
 | elementary functions, decimal64, exact and special arguments | the interface manual's rule | 4,420, none wrong | `make accuracy` |
 | elementary functions, decimal128, rounded results | faithful, 99.9% correctly rounded | 49,337, all correctly rounded, none unfaithful | `make accuracy` |
 | elementary functions, decimal128, exact and special arguments | the interface manual's rule | 663, none wrong | `make accuracy` |
-| reference model against Python's decimal module | no mismatch | 75,469 cases, 0 failed | `make model-check` |
+| binary64 to decimal64, 200,000 fixed-seed arguments over all exponents and the five directions | every result correctly rounded | 200,000 correctly rounded, none wrong | `make accuracy` |
+| decimal64 to binary64, 200,000 fixed-seed arguments over all exponents and the five directions | every result correctly rounded | 200,000 correctly rounded, none wrong | `make accuracy` |
+| reference model against Python's decimal module, and its binary64 conversions against exact fractions | no mismatch | 538,023 cases, 0 failed | `make model-check` |
+| closest binary64 to decimal64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 90.7 (0x1733E07D2C0CB1E9) | `make bin-search` |
+| closest decimal64 to binary64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 8.4e11 (3743626360493413E-165) | `make bin-search` |
 
 ### Coverage
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line coverage | 90% | 100% (2,854 of 2,854) | `make coverage` |
-| RTL branch coverage | 90% | 100% (1,357 of 1,357) | `make coverage` |
+| RTL line coverage | 90% | 100% (3,061 of 3,061) | `make coverage` |
+| RTL branch coverage | 90% | 100% (1,440 of 1,440) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured by `.ci/run` on commit eca8c86 over all tests, counted from the first release of reset. The figures are taken after 57 listed exclusions (1,156 lines and 947 branch arms, most of them the generated constant tables).
+Coverage was measured by `.ci/run` on commit 1f4f63d, whose RTL and tests are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,612 lines and 1,359 branch arms, most of them the generated constant tables).
 
 ### Formal
 
@@ -125,32 +138,32 @@ Coverage was measured by `.ci/run` on commit eca8c86 over all tests, counted fro
 | commit order and commit-only changes in vdf_retire, 4-entry buffer | proved | proved by k-induction, depth 10 | `make formal` |
 | commit bound in vdf_retire, 4-entry buffer | proved | commit or flush within 15 cycles of allocation (k-induction, depth 4) | `make formal` |
 | issue order and exactly-once issue in vdf_issue, 8 entries | proved | proved by k-induction | `make formal` |
-| issue bound of the head in vdf_issue | proved | 87 cycles | `make formal` |
-| issue bound of every accepted operation in vdf_issue | proved | 703 cycles | `make formal` |
-| proved properties of vdf_retire as assertions, 20,000 random cycles | pass | 8,189 commits, no assertion failed | `make formal-sim` |
-| proved properties of vdf_issue as assertions, 20,000 random cycles | pass | 8,943 issues beside 5,918 loads and stores, no assertion failed | `make formal-sim` |
+| issue bound of the head in vdf_issue | proved | 94 cycles | `make formal` |
+| issue bound of every accepted operation in vdf_issue | proved | 759 cycles | `make formal` |
+| proved properties of vdf_retire as assertions, 20,000 random cycles | pass | 8,219 commits, no assertion failed | `make formal-sim` |
+| proved properties of vdf_issue as assertions, 20,000 random cycles | pass | 8,657 issues, 175 of them binary64 conversions, beside 5,821 loads and stores, no assertion failed | `make formal-sim` |
 
-The commit bound holds when results arrive within 6 cycles and a ready head commits within 3. The issue bounds hold when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 14 cycles before its request. They are proved by k-induction at depths 20 and 1.
+The commit bound holds when results arrive within 6 cycles and a ready head commits within 3. The issue bounds hold when sources are ready within 2 cycles, the divider and elementary unit make their last request within 66 cycles of issue, and an elementary result is announced 20 cycles before its request. They are proved by k-induction at depths 20 and 1.
 
 ### Gate level
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| control outputs of the whole-block netlist | every control output known | 7,296 checks passed, 0 failed | `make gate` |
-| results of the whole-block netlist | every result as the reference model | 128 checks passed, 0 failed | `make gate` |
+| control outputs of the whole-block netlist | every control output known | 9,070 checks passed, 0 failed | `make gate` |
+| results of the whole-block netlist | every result as the reference model | 156 checks passed, 0 failed | `make gate` |
 
-The netlists are those of `make synth` on commit 59e8e77, whose RTL is that of this tree. The run goes from X through one reset cycle, then runs 25 operations on both lanes with 8 paired dispatches, a flush, 2 traps and 3 stores held under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
+The netlists are those of `make synth` on commit abf2832 (see *Synthesis*). The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
 
 ### Mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| mutants caught by their tests | every mutant caught or proved equivalent | 69 | `make mutants` |
+| mutants caught by their tests | every mutant caught or proved equivalent | 81 | `make mutants` |
 | mutants proved equivalent with eqy | | 3 (M19, M66, M83) | `make mutants` |
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
-| planted bugs caught | every planted bug caught | 4 (P01 to P04) | `make mutants` |
+| planted bugs caught | every planted bug caught | 5 (P01 to P05) | `make mutants` |
 
-The table has 74 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit eca8c86, whose RTL is that of this tree.
+The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit 1f4f63d, whose RTL and tests are those of this tree.
 
 ### Synthesis
 
@@ -158,26 +171,27 @@ The table has 74 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_e
 
 | Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
 |---|---|---|---|---|---|---|
-| vdf_issue | 12,250 | 1,625 | 362 | 37 | 615 | 37 |
-| vdf_unpack | 53,250 | 6,908 | 170 | 47 | 859 | 47 |
-| vdf_add | 14,722 | 2,027 | 1,060 | 37 | 1,258 | 37 |
+| vdf_issue | 12,374 | 1,628 | 364 | 37 | 511 | 37 |
+| vdf_unpack | 54,781 | 7,045 | 81 | 48 | 762 | 48 |
+| vdf_add | 14,632 | 2,019 | 1,038 | 37 | 1,258 | 37 |
 | vdf_hold | 4,410 | 696 | 762 | 50 | 1,485 | 50 |
-| vdf_mul | 111,187 | 14,476 | 353 | 37 | 911 | 37 |
-| vdf_div | 33,812 | 3,793 | 26 | 47 | 26 | 47 |
-| vdf_elem | 105,947 | 11,620 | 229 | 47 | 229 | 47 |
-| vdf_cvt | 2,682 | 413 | 1,393 | 48 | 1,531 | 48 |
-| vdf_round | 20,190 | 2,413 | 245 | 50 | 298 | 50 |
-| vdf_retire | 84,072 | 9,767 | 480 | 50 | 444 | 50 |
+| vdf_mul | 111,404 | 14,505 | 439 | 37 | 911 | 37 |
+| vdf_div | 34,453 | 3,867 | 37 | 47 | 37 | 47 |
+| vdf_elem | 105,977 | 11,610 | 237 | 47 | 237 | 47 |
+| vdf_cvt | 2,359 | 388 | 1,342 | 49 | 1,510 | 49 |
+| vdf_bin | 19,055 | 2,454 | 896 | 37 | 1,390 | 37 |
+| vdf_round | 26,929 | 3,160 | 120 | 49 | 120 | 49 |
+| vdf_retire | 84,072 | 9,767 | 480 | 50 | 425 | 50 |
 | vdf_lsq | 33,727 | 3,948 | 473 | 52 | 883 | 52 |
-| vdf_top glue | 836 | 115 | | | 1,464 | 173 |
-| whole block | 477,085 | 57,802 | | | 26 | 37 |
+| vdf_top glue | 1,157 | 143 |  |  | 1,461 | 173 |
+| whole block | 505,330 | 61,229 |  |  | 37 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
-| WC | 26 | 0 | 74 | 0 |
+| WC | 37 | 0 | 74 | 0 |
 | BC | 1,160 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit 13539ae, which took 63 minutes with two jobs. Every unit was synthesized again on commit 5c489ba, and vdf_issue, vdf_hold, vdf_retire, vdf_lsq and the glue of vdf_top again on commit 59e8e77, whose RTL is that of this tree, and the joined netlists were timed again. The worst setup path of the block is the residual of vdf_div (+26 ps), and the worst of vdf_elem is its exponent scale register (+229 ps). The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
+These figures come from `make synth` on commit abf2832, which took 26 minutes with two jobs. The RTL changed after that commit only in assertions, comments, package types and parameter derivations, and `make netlist-check` gives the same netlists of vdf_bin, vdf_round and vdf_issue on this tree. The worst setup path of the block is the residual of vdf_div (+37 ps). vdf_round's worst path, +120 ps, ends at its output register after the binary64 stage, and vdf_unpack alone has +81 ps at the BCD register of its shared converter, which the binary shift of a binary64 source now feeds (+762 ps in vdf_top). vdf_bin with its tables takes 19,055 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits. The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
 
 ### Layout
 
@@ -185,29 +199,30 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations | Netlist of this tree |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| vdf_add | 442e668 | 17,265 | 2,229 | 54% | 883 | 31 | 1,405 | 23 | 0 at both corners | 0 | 0 | equivalent |
-| vdf_round | 442e668 | 20,420 | 2,421 | 50% | 89 | 29 | 1,018 | 46 | 0 at both corners | 0 | 0 | same |
+| vdf_issue | abf2832 | 14,576 | 1,812 | 56% | 252 | 20 | 681 | 28 | 0 at both corners | 0 | 0 | same |
+| vdf_unpack_convert | abf2832 | 31,246 | 3,803 | 55% | 19 | 47 | 989 | 44 | 0 at both corners | 0 | 0 | not checked |
+| vdf_unpack_lane | abf2832 | 9,128 | 1,130 | 51% | 513 | 58 | 803 | 49 | 0 at both corners | 0 | 0 | not checked |
+| vdf_unpack_glue | abf2832 | 5,603 | 515 | 6% | 895 | 41 | 969 | 51 | 0 at both corners | 0 | 0 | not checked |
+| vdf_glue | abf2832 | 4,318 | 325 | 4% | 294 | 330 | 622 | 295 | 0 at both corners | 0 | 0 | not checked |
+| vdf_elem_glue | abf2832 | 11,276 | 1,302 | 27% | 481 | 31 | 793 | 43 | 0 at both corners | 0 | 0 | not checked |
+| vdf_add | abf2832 | 16,382 | 2,150 | 54% | 893 | 27 | 1,393 | 19 | 0 at both corners | 0 | 0 | not checked |
+| vdf_cvt | abf2832 | 2,983 | 428 | 56% | 1,196 | 37 | 1,547 | 50 | 0 at both corners | 0 | 0 | not checked |
+| vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | not checked |
+| vdf_bin | 2cc50f2 | 20,136 | 2,516 | 52% | 651 | 29 | 1,286 | 23 | 0 at both corners | 0 | 0 | same |
+| vdf_round | 2cc50f2 | 26,981 | 3,151 | 50% | 58 | 35 | 1,036 | 50 | 0 at both corners | 0 | 0 | same |
+| vdf_div | b21b7ed | 35,744 | 3,940 | 52% | 30 | 35 | 831 | 49 | 0 at both corners | 0 | 0 | changed, not laid out again |
 | vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 | equivalent |
-| vdf_cvt | c217bde | 3,268 | 451 | 55% | 1,183 | 27 | 1,505 | 48 | 0 at both corners | 0 | 0 | same |
-| vdf_unpack_lane | 360325d | 8,983 | 1,112 | 51% | 445 | 52 | 776 | 48 | 0 at both corners | 0 | 0 | same |
-| vdf_glue | 295499f | 3,719 | 272 | 3% | 490 | 328 | 744 | 295 | 0 at both corners | 0 | 0 | same |
-| vdf_issue | 043c967 | 14,521 | 1,797 | 56% | 281 | 20 | 696 | 28 | 0 at both corners | 0 | 0 | equivalent with map |
-| vdf_unpack_glue | b21b7ed | 5,514 | 510 | 6% | 879 | 43 | 960 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_div | b21b7ed | 35,744 | 3,940 | 52% | 30 | 35 | 831 | 49 | 0 at both corners | 0 | 0 | equivalent |
-| vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_regfile_slice | eb29ae7 | 13,264 | 1,587 | 50% | 260 | 28 | 644 | 65 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_glue | 26e032d | 11,326 | 1,306 | 27% | 360 | 33 | 781 | 42 | 0 at both corners | 0 | 0 | equivalent with map |
-| vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_mul_subtree | 9be4032 | 20,549 | 2,342 | 52% | 95 | 25 | 982 | 62 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 | same |
-| vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 | equivalent with map |
-| vdf_unpack_convert | 5d7d4a8 | 26,412 | 3,398 | 52% | 154 | 44 | 1,038 | 45 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
-| vdf_mul_glue | e8deb3c | 40,622 | 4,912 | 29% | 154 | 44 | 645 | 18 | 0 at both corners | 0 | 0 | equivalent with map |
-| vdf_retire_glue | d4a08e3 | 27,387 | 3,413 | 52% | 38 | 38 | 601 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_lsq | d4a08e3 | 34,010 | 4,033 | 51% | 62 | 43 | 580 | 53 | 0 at both corners | 0 | 0 | same |
+| vdf_regfile_slice | eb29ae7 | 13,264 | 1,587 | 50% | 260 | 28 | 644 | 65 | 0 at both corners | 0 | 0 | same |
+| vdf_retire_glue | d4a08e3 | 27,387 | 3,413 | 52% | 38 | 38 | 601 | 51 | 0 at both corners | 0 | 0 | equivalent |
+| vdf_mul_subtree | 9be4032 | 20,549 | 2,342 | 52% | 95 | 25 | 982 | 62 | 0 at both corners | 0 | 0 | same |
+| vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 | equivalent with map |
+| vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
+| vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 | same |
+| vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
+| vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 | same |
 
-All 21 partitions of `PNR_PARTITIONS` have been laid out to the end, with every net routed, no router DRC violation and no negative setup or hold slack at either corner. The cells include the tap cells and the buffers of timing repair.
+The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` found the same netlists of vdf_issue, vdf_bin and vdf_round on this tree as on commit abf2832, and it was not run for the other partitions of that commit. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. vdf_div keeps its release 1.0 layout, although its netlist changed with the decode of the two new opcodes, because its new layout had not finished when this tree was released (known issues). The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_unpack_convert meets setup at the slow corner by 19 ps and vdf_round by 58 ps.
 
 ## Known issues
 
@@ -219,18 +234,23 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - Five drawn mutants (M02, M27, M34, M38 and M58) are not in the table of `make mutants`, because they do not build. The verification manual gives the reason for each, and the other rows that left the table (*Verification*, *Mutants*).
 - The LSQ has 16 entries, not the 8 of the requirements, because a load holds its entry until it commits in program order, about 16 cycles behind an FMA stream. With 8 entries dispatch stalls to about 0.5 operations per cycle on a stream of FMAs with one load each (*Design review*).
 - `ctrl_tput_fma_load15` fails with 0.887 operations per cycle (`make test`). With load data 15 cycles after dispatch, a load reports one cycle after its data and commits one cycle after that, so it holds its LSQ entry for 18 cycles against 16 entries. The interface manual states the throughput condition as data within 13 cycles, where `ctrl_tput_fma` and `top_mul_throughput` measure 1.000.
+- An FMA stream with a binary64 conversion in every fourth item takes 168 cycles for 72 FMAs and 24 conversions, against 144 for the array cycles alone (`make test`, top_bin_fma_mix, listed in `dv/known_failures.txt`). The passes of a conversion start two cycles after the array cycle that a multiply issued in the same cycle would take, because vdf_bin builds its first pass operand from the decoded source and a table lookup. Issue takes one operation per cycle, so no other operation can use the array cycle of the conversion's own issue slot. Closing the gap needs the first pass operand ready in the cycle in which a multiply's operands reach the array, with the constant looked up during decode, and that has not been built. An independent stream of conversions sustains one per 3 cycles, as its target asks.
+- A divide result, and an elementary result that asks too early to be announced, waits at most 21 cycles in decimal64 and 20 in decimal128 for a round slot, against 15 and 14 before the binary64 conversions. The lead of an announced elementary result grew from 14 to 20 cycles so that its round slot lies beyond the round exit that issue books for a conversion, and the late bookings lie beyond that lead. The wait adds to the dispatch-to-report time of such a result, not to its cycles in vdf_div or vdf_elem.
+- An exact binary64 to decimal64 result takes the exponent closest to 0 that its coefficient allows (*Interface*). The convertFormat clause of the standard has not been read, because no copy of the standard is available to the project, so this rule rests on the architecture and agrees with Python's `Decimal.from_float`, which `make model-check` compares the model with.
+- A review of the conversion RTL left four points open. The first would change netlists that have been laid out, and the other three reach into vdf_pkg, vdf_issue, vdf_unpack and vdf_mul beyond the conversion and were left for a later change. The datapath registers of vdf_bin load in every cycle without an enable, so they also follow the products of elementary passes on the shared product bus and cost power. vdf_unpack_pkg restates the fine-shift width and source digits of vdf_bin_pkg instead of reading them. The format bits are named only inside vdf_issue, so the format check of the conversions in vdf_pkg reads a bare bit. A borrowed pass marks its owner through the result-kind field of its record.
+- vdf_div has not been laid out on this tree. Its RTL is unchanged, but its netlist changed with the package functions that map the two new opcodes to their own pipe and result kind, and its layout of release 1.0 met setup by 30 ps at the slow corner. Its new layout was still in detailed routing when this tree was released.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue. No result is affected.
 - A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes. Those cycles also go unused when the argument needs fewer passes.
 - A load committed behind a store that waits on load-store-unit backpressure keeps its LSQ entry until that store leaves. The LSQ allocates entries at its tail in program order and counts them from its head, which stays on the oldest entry that has not left.
 - Coverage is Verilator's line coverage, and Verilator 5.052 leaves some code without points or counts it only at time 0. Those blocks, the generated tables and the constant functions are excluded, and `dv/coverage/exclusions.txt` gives each exclusion and its reason (`make coverage`). Three arms of vdf_elem are excluded as unreached in operation, each with its argument.
-- Under roundTiesToEven an elementary result can round to the neighbour of the correctly rounded one when the exact value lies within 7e-6 ulp of a midpoint, which is the error bound of vdf_elem (*Microarchitecture*, *Elementary function numerics*, *Error bounds*). `make accuracy` finds no such result, but `unit_elem` on fresh vector seeds found two faithful ones, both decimal128 exp of small negative arguments next to a midpoint. exp(-97E-17) returned 9999999999999990300000000000004705E-34 for 9999999999999990300000000000004704E-34, and exp(-5E-17) returned 9999999999999999500000000000000013E-34 for 9999999999999999500000000000000012E-34.
+- Under roundTiesToEven an elementary result can round to the neighbour of the correctly rounded one when the exact value lies within 7e-6 ulp of a midpoint, which is the error bound of vdf_elem (*Microarchitecture*, *Elementary function numerics*, *Error bounds*). `make accuracy` finds no such result, but `unit_elem` on fresh vector seeds found two faithful ones, both decimal128 exp of small negative arguments next to a midpoint. exp(-97E-17) returned 9999999999999990300000000000004705E-34 for 9999999999999990300000000000004704E-34, and exp(-5E-17) returned 9999999999999999500000000000000013E-34 for 9999999999999999500000000000000012E-34. Both are kept in `dv/tests/cases/elem_midpoint.txt`, where `top_elem_midpoint` checks them faithful and prints them as not correctly rounded.
 - The drain state of the ln and log10 normalization in vdf_elem, which waits for borrowed passes still in flight after the last step, cannot be entered at the top level. Every pass is granted in the cycle it is requested, which an assertion in vdf_top checks. `unit_elem` enters the state by withholding grants, once with a flush arriving in it and once finishing from it, in each format.
 - The bounds of `make formal` hold only inside the environment windows given with the formal results, and those of vdf_issue also assume at most 3 borrowed passes per elementary operation. The issue-order proof compares tags only, with operand and destination fields tied to constants.
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` took 1,999 s (33.3 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 420 s there, inside its ten minutes. On 4 cores it took 1,054 s and on 8 cores 676 s (*Verification*, *Continuous integration*).
+- `.ci/run` took 2,122 s (35.4 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 928 s and `make accuracy` 607 s of it. The run was pinned to 2 cores of a machine whose other cores were running layouts, and an earlier run of this session on the same RTL with fewer binary64 tests took 1,905 s (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
