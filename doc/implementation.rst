@@ -206,7 +206,7 @@ Synthesis numbers the registers of a glue partition or leaves some unnamed. ``NE
 
 For the layouts before commit e8deb3c, the reference is the netlist of ``make synth-<partition>`` on commit e8deb3c, which is the same as theirs after dropping comments and attributes. For later layouts it is the layout's own synthesized netlist.
 
-vdf_div and vdf_add give different netlists on this tree, because the helpers moved into the packages and vdf_add was split. vdf_add is equivalent only because vdf_add_special passes just the invalid flag. With more flags the hierarchical synthesis keeps 20 flag registers that the laid-out netlist removed as constant.
+In release 1.0, vdf_div and vdf_add gave different netlists from their layouts, because the helpers moved into the packages and vdf_add was split. vdf_add has been laid out again for the binary64 conversions. vdf_add is equivalent only because vdf_add_special passes just the invalid flag. With more flags the hierarchical synthesis keeps 20 flag registers that the laid-out netlist removed as constant.
 
 Source lookup paths
 -------------------

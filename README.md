@@ -250,7 +250,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` took 2,122 s (35.4 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 928 s and `make accuracy` 607 s of it. The run was pinned to 2 cores of a machine whose other cores were running layouts, and an earlier run of this session on the same RTL with fewer binary64 tests took 1,905 s (*Verification*, *Continuous integration*).
+- `.ci/run` took 2,122 s (35.4 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 928 s and `make accuracy` 607 s of it. The run was pinned to 2 cores of a machine whose other cores were running layouts, and an earlier run on the same RTL with fewer binary64 tests took 1,905 s (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
