@@ -239,6 +239,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - An exact binary64 to decimal64 result takes the exponent closest to 0 that its coefficient allows (*Interface*). The convertFormat clause of the standard has not been read, because no copy of the standard is available to the project, so this rule rests on the architecture and agrees with Python's `Decimal.from_float`, which `make model-check` compares the model with.
 - A review of the conversion RTL left four points open. The first would change netlists that have been laid out, and the other three reach into vdf_pkg, vdf_issue, vdf_unpack and vdf_mul beyond the conversion and were left for a later change. The datapath registers of vdf_bin load in every cycle without an enable, so they also follow the products of elementary passes on the shared product bus and cost power. vdf_unpack_pkg restates the fine-shift width and source digits of vdf_bin_pkg instead of reading them. The format bits are named only inside vdf_issue, so the format check of the conversions in vdf_pkg reads a bare bit. A borrowed pass marks its owner through the result-kind field of its record.
 - vdf_div has not been laid out on this tree. Its RTL is unchanged, but its netlist changed with the package functions that map the two new opcodes to their own pipe and result kind, and its layout of release 1.0 met setup by 30 ps at the slow corner. Its new layout was still in detailed routing when this tree was released.
+- The generated table of factor numbers, indexed by the two leading coefficient digits, is written into both vdf_elem_c1_rom and vdf_elem_log_first_rom, because it left the generated package when vdf_elem_pkg became hand-written. One table module for it would change the netlists of the vdf_elem partitions, which keep their release 1.0 layouts.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue. No result is affected.
 - A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles for the array cycles booked for its passes. Those cycles also go unused when the argument needs fewer passes.
