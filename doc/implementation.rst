@@ -171,7 +171,7 @@ The run times below are the wall-clock times of ``make pnr`` for the layouts of 
    * - vdf_issue
      - 37 minutes
    * - vdf_div
-     - about 3 hours 50 minutes
+     - 89 minutes
    * - vdf_unpack_glue
      - 15 minutes
    * - vdf_elem_final

@@ -21,7 +21,7 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 ## Release
 
-This tree is release 1.0 of Vilaine-DFPU with correctly rounded conversion between binary64 and decimal64 added, the first item of the later work of the requirements. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `make pnr` has laid out 21 of the 22 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner, 11 of them for the binary64 conversions, and vdf_div keeps a layout of an earlier netlist. Each figure under Measured results names the make target that measured it.
+This tree is release 1.0 of Vilaine-DFPU with correctly rounded conversion between binary64 and decimal64 added, the first item of the later work of the requirements. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `make pnr` has laid out all 22 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner, 12 of them for the binary64 conversions. Each figure under Measured results names the make target that measured it.
 
 Four figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, and `.ci/run` takes 35 minutes on 2 cores against the half hour aimed at. The rest of the later work of the requirements is not built: residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
@@ -208,9 +208,9 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_add | abf2832 | 16,382 | 2,150 | 54% | 893 | 27 | 1,393 | 19 | 0 at both corners | 0 | 0 | not checked |
 | vdf_cvt | abf2832 | 2,983 | 428 | 56% | 1,196 | 37 | 1,547 | 50 | 0 at both corners | 0 | 0 | not checked |
 | vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | not checked |
+| vdf_div | abf2832 | 37,136 | 4,077 | 53% | 12 | 35 | 836 | 49 | 0 at both corners | 0 | 0 | not checked |
 | vdf_bin | 2cc50f2 | 20,136 | 2,516 | 52% | 651 | 29 | 1,286 | 23 | 0 at both corners | 0 | 0 | same |
 | vdf_round | 2cc50f2 | 26,981 | 3,151 | 50% | 58 | 35 | 1,036 | 50 | 0 at both corners | 0 | 0 | same |
-| vdf_div | b21b7ed | 35,744 | 3,940 | 52% | 30 | 35 | 831 | 49 | 0 at both corners | 0 | 0 | changed, not laid out again |
 | vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 | equivalent |
 | vdf_lsq | d4a08e3 | 34,010 | 4,033 | 51% | 62 | 43 | 580 | 53 | 0 at both corners | 0 | 0 | same |
 | vdf_regfile_slice | eb29ae7 | 13,264 | 1,587 | 50% | 260 | 28 | 644 | 65 | 0 at both corners | 0 | 0 | same |
@@ -222,7 +222,7 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 | same |
 
-The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` found the same netlists of vdf_issue, vdf_bin and vdf_round on this tree as on commit abf2832, and it was not run for the other partitions of that commit. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. vdf_div keeps its release 1.0 layout, although its netlist changed with the decode of the two new opcodes, because its new layout had not finished when this tree was released (known issues). The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_unpack_convert meets setup at the slow corner by 19 ps and vdf_round by 58 ps.
+The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` found the same netlists of vdf_issue, vdf_bin and vdf_round on this tree as on commit abf2832, and it was not run for the other partitions of that commit. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
 
 ## Known issues
 
@@ -238,7 +238,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - A divide result, and an elementary result that asks too early to be announced, waits at most 21 cycles in decimal64 and 20 in decimal128 for a round slot, against 15 and 14 before the binary64 conversions. The lead of an announced elementary result grew from 14 to 20 cycles so that its round slot lies beyond the round exit that issue books for a conversion, and the late bookings lie beyond that lead. The wait adds to the dispatch-to-report time of such a result, not to its cycles in vdf_div or vdf_elem.
 - An exact binary64 to decimal64 result takes the exponent closest to 0 that its coefficient allows (*Interface*). The convertFormat clause of the standard has not been read, because no copy of the standard is available to the project, so this rule rests on the architecture and agrees with Python's `Decimal.from_float`, which `make model-check` compares the model with.
 - A review of the conversion RTL left four points open. The first would change netlists that have been laid out, and the other three reach into vdf_pkg, vdf_issue, vdf_unpack and vdf_mul beyond the conversion and were left for a later change. The datapath registers of vdf_bin load in every cycle without an enable, so they also follow the products of elementary passes on the shared product bus and cost power. vdf_unpack_pkg restates the fine-shift width and source digits of vdf_bin_pkg instead of reading them. The format bits are named only inside vdf_issue, so the format check of the conversions in vdf_pkg reads a bare bit. A borrowed pass marks its owner through the result-kind field of its record.
-- vdf_div has not been laid out on this tree. Its RTL is unchanged, but its netlist changed with the package functions that map the two new opcodes to their own pipe and result kind, and its layout of release 1.0 met setup by 30 ps at the slow corner. Its new layout was still in detailed routing when this tree was released.
 - The generated table of factor numbers, indexed by the two leading coefficient digits, is written into both vdf_elem_c1_rom and vdf_elem_log_first_rom, because it left the generated package when vdf_elem_pkg became hand-written. One table module for it would change the netlists of the vdf_elem partitions, which keep their release 1.0 layouts.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue. No result is affected.
