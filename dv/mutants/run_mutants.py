@@ -106,11 +106,22 @@ def stop(process):
         pass
 
 
+# A finished copy keeps only its log, because the builds of a hundred copies would fill the disk.
 def run_one(row, commands, main_build, build, makeflags):
+    tree = os.path.join(build, row[0])
+    try:
+        return mutate_and_run(row, tree, commands, main_build, makeflags)
+    except Exception as error:
+        return row[0], f"error ({type(error).__name__}: {error})"
+    finally:
+        shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+        shutil.rmtree(os.path.join(tree, "eqy"), ignore_errors=True)
+
+
+def mutate_and_run(row, tree, commands, main_build, makeflags):
     ident, path, number, old, new, test = row[:6]
     if test == "waived":
         return ident, "waived, " + row[6]
-    tree = os.path.join(build, ident)
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(tree, path)
@@ -142,7 +153,11 @@ def run_one(row, commands, main_build, build, makeflags):
     build_run = subprocess.run(f"make -s {target}", shell=True, cwd=tree, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if build_run.returncode != 0:
-        return ident, "not built"
+        with open(os.path.join(tree, "mutant.log"), "w") as handle:
+            handle.write(build_run.stdout)
+        lines = build_run.stdout.strip().splitlines()
+        first = next((line for line in lines if re.search(r"error|No space|Killed", line, re.I)), lines[-1] if lines else "no output")
+        return ident, f"not built ({first.strip()[:200]})"
     built = time.time()
     # the first failed check decides the verdict, so the run stops there; stdbuf makes the
     # testbench print line by line, where it would otherwise hold its output until exit
