@@ -6,7 +6,7 @@ The RTL is checked against a reference model at three levels. A top-level testbe
 Reference model
 ---------------
 
-The reference model in ``dv/model`` is C code with its own arbitrary-precision decimal arithmetic. It was written from the interface manual and is called over DPI. ``make model-check`` compares it with Python's decimal module. The binary64 conversions are checked against ``create_decimal_from_float`` of a 16-digit context with its flags, and against exact fractions rounded to binary64 in each direction by the check's own function, which ``float()`` confirms under roundTiesToEven. The check takes its DPD table from the same source as the model (both from the standard), and it checks tininess of exact results through Python's Subnormal signal. It is not in CI, because it checks the model rather than the RTL, and the model changes seldom.
+The reference model in ``dv/model`` is C code with its own arbitrary-precision decimal arithmetic. It was written from the interface manual and is called over DPI. ``make model-check`` compares it with Python's decimal module. The binary64 conversions are checked against ``create_decimal_from_float`` of a 16-digit context with its flags, and against exact fractions rounded to binary64 in each direction by the check's own function. Every finite nonzero source is checked a second time against exact fractions, rounded to binary64 between the two neighbours that ``float()`` and ``nextafter`` give and to decimal64 by integer division at the 16-digit quantum. The rows and examples of the binary64 conversions in the interface manual are checked as written in both encodings, and so are the sources of ``dv/tests/cases/bin_worst.txt`` with both signs in every direction. The run fails when its cases miss a class, a direction, a trap cause or a listed kind of source, such as a non-canonical declet, a BID coefficient above 10^16-1, a trimmed NaN payload, or an overflow in each direction with each sign. The check takes its DPD table from the same source as the model (both from the standard), and it checks tininess of exact results through Python's Subnormal signal. It is not in CI, because it checks the model rather than the RTL, and the model changes seldom.
 
 Top-level testbench
 -------------------

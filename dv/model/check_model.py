@@ -30,12 +30,18 @@ expected value is built here instead.
 * Binary64 to decimal64. The module drops NaN payloads and raises no invalid
   for a signaling NaN, so NaN results follow the manual's rule instead.
 * Decimal64 to binary64. The exact value is taken as a fraction and rounded
-  here in each direction, and float() checks that rounding under
-  roundTiesToEven.
+  here in each direction.
+* Both binary64 conversions of a finite nonzero source are checked a second
+  time against exact fractions. The binary64 side takes the two neighbours of
+  the value from float() and nextafter, and the decimal64 side divides at the
+  16-digit quantum with integers, so neither shares code with the expected
+  values above. The tables and examples of the manual are checked as written,
+  with the sources of the rounding-boundary search in every direction.
 """
 
 import argparse
 import ctypes
+import math
 import os
 import random
 import struct
@@ -426,6 +432,118 @@ def to_binary64(a, rmode):
     if a[2] == 0:
         return sign, 0, False
     return round_binary64(a[1], *decimal_ratio(a[2], a[3]), rmode)
+
+
+TWO_TO_1024 = Fraction(2**1024)
+NORMAL_LIMIT = Fraction(1, 2**1022)
+HALF = Fraction(1, 2)
+
+
+def float_fraction(number):
+    return TWO_TO_1024 if number == math.inf else Fraction(number)
+
+
+def binary64_neighbours(x):
+    """Adjacent binary64 values low <= x < high of a positive fraction below 2^1024, from float()
+    and nextafter, where infinity stands for 2^1024."""
+    try:
+        near = float(x)
+    except OverflowError:
+        near = math.inf
+    if float_fraction(near) <= x:
+        return near, math.nextafter(near, math.inf)
+    return math.nextafter(near, 0.0), near
+
+
+def rounds_away(rmode, sign, low, high, x):
+    """Whether x strictly between the binary64 values low and high rounds to high, in magnitude."""
+    middle = (float_fraction(low) + float_fraction(high)) / 2
+    tie_up = x == middle and float_image(low) & 1 == 1
+    return [x > middle or tie_up, x >= middle, not sign, sign, False][rmode]
+
+
+def binary64_rule(sign, x, rmode):
+    """Image, flags and tininess of a positive fraction x converted to binary64, from its
+    float() neighbours and the manual's table. Shares no code with round_binary64()."""
+    tiny = x < NORMAL_LIMIT
+    chosen = math.inf
+    if x < TWO_TO_1024:
+        low, high = binary64_neighbours(x)
+        chosen = low
+        if Fraction(low) != x and rounds_away(rmode, sign, low, high, x):
+            chosen = high
+    if chosen == math.inf:
+        to_inf = rmode in (0, 1) or (rmode == 2 and not sign) or (rmode == 3 and sign)
+        return sign << 63 | (B64_INF if to_inf else B64_MAX), F_OVERFLOW | F_INEXACT, tiny
+    flags = 0
+    if Fraction(chosen) != x:
+        flags = F_INEXACT | (F_UNDERFLOW if tiny else 0)
+    return sign << 63 | float_image(chosen), flags, tiny
+
+
+def decimal64_rule(sign, x, rmode):
+    """Decimal64 value and flags of a positive fraction x, by integer division at the 16-digit
+    quantum. An exact value takes the exponent closest to 0 that its coefficient allows."""
+    if x >= 1:
+        adjusted = len(str(x.numerator // x.denominator)) - 1
+    else:
+        adjusted = -len(str(x.denominator // x.numerator))
+    while x >= Fraction(10) ** (adjusted + 1):
+        adjusted += 1
+    while x < Fraction(10) ** adjusted:
+        adjusted -= 1
+    exp = adjusted - 15
+    scaled = x / Fraction(10) ** exp
+    coef = scaled.numerator // scaled.denominator
+    rest = scaled - coef
+
+    if not rest:
+        while coef % 10 == 0:
+            coef //= 10
+            exp += 1
+        target = min(max(0, exp - (16 - len(str(coef)))), exp)
+        return ("F", sign, coef * 10 ** (exp - target), target), 0
+
+    up = [rest > HALF or (rest == HALF and coef & 1), rest >= HALF, not sign, sign, False][rmode]
+    coef += int(bool(up))
+    if coef == 10**16:
+        coef, exp = 10**15, exp + 1
+    return ("F", sign, coef, exp), F_INEXACT
+
+
+def settle(op, fmt_index, result, flags, tiny, status):
+    """Report fields of a binary64 conversion from its result, flags and tininess under the trap
+    enables of status."""
+    enables = (status >> 8) & 0x1F
+    trapping = flags & enables
+    if tiny and enables & F_UNDERFLOW:
+        trapping |= F_UNDERFLOW
+    int_result = result if op == 0x2D else 0
+    if trapping:
+        return (0, int_result, 0, 1, (trapping & -trapping).bit_length(), 0, 0, 0)
+    if op == 0x2C:
+        return (encode(FORMATS[fmt_index], result), 0, flags, 0, 0, 1, 0, 0)
+    return (0, result, flags, 0, 0, 0, 0, 0)
+
+
+def fraction_rule(case):
+    """Report fields of a binary64 conversion of a finite nonzero source from exact fractions, or
+    None for every other case."""
+    op, fmt_index, rounding, a, _, _, int_operand, status = case
+    rmode = (status >> 16) & 7 if rounding == 7 else rounding
+    if fmt_index > 1 or rmode > 4:
+        return None
+    if op == 0x2C:
+        if (int_operand >> 52) & 0x7FF == 0x7FF or not int_operand & ~(1 << 63):
+            return None
+        sign = int_operand >> 63
+        value, flags = decimal64_rule(sign, abs(Fraction(binary64_float(int_operand))), rmode)
+        return settle(op, fmt_index, value, flags, False, status)
+    value = decode(FORMATS[fmt_index], a)
+    if value[0] != "F" or not value[2]:
+        return None
+    image, flags, tiny = binary64_rule(value[1], Fraction(value[2]) * Fraction(10) ** value[3], rmode)
+    return settle(op, fmt_index, image, flags, tiny, status)
 
 
 def elementary(fmt, rounding, op, a):
@@ -1319,9 +1437,7 @@ def to_binary_cases(rng, operands):
     edges = [Fraction(1, 2**1075), Fraction(1, 2**1074), Fraction(3, 2**1075), Fraction(1, 2**1022),
              Fraction(2**53 - 1, 2**1075), Fraction(2**54 - 1, 2**1075),
              Fraction(2**53 - 1) * 2**971, Fraction(2**54 - 1) * 2**970, Fraction(2**1024)]
-    for edge in edges:
-        for coef, exp in decimal_brackets(edge):
-            every_direction.append(("F", 0, coef, exp))
+    every_sign = [("F", 0, coef, exp) for edge in edges for coef, exp in decimal_brackets(edge)]
 
     # next to every power of two, where rounding carries into a new binary exponent
     for k in range(-1074, 1025):
@@ -1367,6 +1483,12 @@ def to_binary_cases(rng, operands):
         for rounding in range(5):
             fmt_index = rng.randrange(2)
             cases.append(binary_case(rng, 0x2D, fmt_index, rounding, encode(FORMATS[fmt_index], value)))
+    for value in every_sign:
+        for sign in (0, 1):
+            for rounding in range(5):
+                fmt_index = rng.randrange(2)
+                image = encode(FORMATS[fmt_index], ("F", sign) + value[2:])
+                cases.append(binary_case(rng, 0x2D, fmt_index, rounding, image))
 
     # zeros, infinities, NaNs and non-canonical encodings, with random upper bits
     for index in range(3000):
@@ -1386,6 +1508,28 @@ def to_binary_cases(rng, operands):
         for enables in (F_OVERFLOW << 8, F_UNDERFLOW << 8, F_INEXACT << 8, 0x1F << 8):
             for value in (("F", 0, 1, 309), ("F", 1, 3, -324), ("F", 0, 1, -1), ("F", 0, 5, -1)):
                 cases.append((0x2D, fmt_index, 0, encode(fmt, value), 0, 0, 0, enables))
+    return cases
+
+
+def worst_cases():
+    """The sources of the rounding-boundary search with both signs, in both encodings and every
+    direction, with traps disabled."""
+    cases = []
+    with open(os.path.join(HERE, "..", "tests", "cases", "bin_worst.txt")) as lines:
+        for line in lines:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            for sign in (0, 1):
+                for fmt_index in (0, 1):
+                    for rounding in range(5):
+                        if fields[0] == "b2d":
+                            image = sign << 63 | int(fields[1], 16)
+                            cases.append((0x2C, fmt_index, rounding, 0, 0, 0, image, 0))
+                        else:
+                            coef, exp = fields[1].split("E")
+                            image = encode(FORMATS[fmt_index], ("F", sign, int(coef), int(exp)))
+                            cases.append((0x2D, fmt_index, rounding, image, 0, 0, 0, 0))
     return cases
 
 
@@ -1468,19 +1612,110 @@ BINARY_CLASSES = {
 BINARY_CAUSES = {0x2C: [1, 5, 7], 0x2D: [1, 3, 4, 5, 7]}
 
 
+def noncanonical_declet(fmt, image):
+    declets = [(image >> (10 * k)) & 0x3FF for k in range(fmt.t // 10)]
+    return not fmt.bid and any(declet in NONCANONICAL_DECLETS for declet in declets)
+
+
+def binary_features(case, want):
+    """Sources and outcomes of a binary64 conversion that the class cases must reach besides its class."""
+    op, fmt_index, rounding, a, _, _, int_operand, status = case
+    if want.trap and want.cause == 7:
+        return []
+    direction = (status >> 16) & 7 if rounding == 7 else rounding
+    features = []
+    if op == 0x2C:
+        sign = int_operand >> 63
+        biased = (int_operand >> 52) & 0x7FF
+        fraction = int_operand & B64_FRAC
+        if biased == 0x7FF and fraction:
+            payload = fraction & (B64_QUIET - 1)
+            kind = "quiet" if fraction & B64_QUIET else "signaling"
+            if payload:
+                features.append(f"{kind} NaN payload {'kept' if payload < 10**15 else 'trimmed'}")
+        elif biased == 0x7FF:
+            features.append(f"infinity sign {sign}")
+        elif not biased and not fraction:
+            features.append(f"zero sign {sign}")
+        elif not want.trap:
+            value = decode(FORMATS[fmt_index], want.result)
+            if not want.flags & F_INEXACT:
+                place = "above 0" if value[3] > 0 else "0" if value[3] == 0 else "below 0"
+                features.append(f"exact exponent {place}")
+            elif value[2] == 10**15:
+                features.append(f"rounded to a power of ten direction {direction}")
+        return features
+
+    fmt = FORMATS[fmt_index]
+    value = decode(fmt, a)
+    sign = value[1]
+    comb = (a >> 58) & 0x1F
+    if a >> 64:
+        features.append("bits 127:64 set")
+    if noncanonical_declet(fmt, a):
+        features.append("non-canonical declet in a " + ("NaN" if value[0] == "N" else "finite source"))
+    if fmt.bid and comb >> 3 == 3 and comb >> 1 != 15 and (1 << 53 | a & ((1 << 51) - 1)) >= 10**16:
+        features.append("BID coefficient above 10^16-1")
+    if fmt.bid and value[0] == "N" and a & ((1 << 50) - 1) >= 10**15:
+        features.append("BID payload above 10^15-1")
+    if value[0] == "I":
+        features.append(f"infinity sign {sign}" + (" with trailing bits" if a & ((1 << 58) - 1) else ""))
+    elif value[0] == "N":
+        kind = "signaling" if value[3] else "quiet"
+        features.append(f"{kind} NaN payload {'nonzero' if value[2] else 'zero'}")
+    elif not value[2]:
+        features.append(f"zero sign {sign}")
+    else:
+        if len(str(value[2])) + value[3] <= fmt.emin:
+            features.append("decimal64 subnormal source")
+        image, flags, tiny = round_binary64(sign, *decimal_ratio(value[2], value[3]), direction)
+        if flags & F_UNDERFLOW:
+            features.append(f"underflow direction {direction}")
+        if tiny and image & B64_ALL >> 1 == 1 << 52:
+            features.append("tiny rounded to 2^-1022")
+        if flags & F_OVERFLOW:
+            features.append(f"overflow direction {direction} sign {sign}")
+    return features
+
+
+BINARY_FEATURES = {
+    0x2C: ["zero sign 0", "zero sign 1", "infinity sign 0", "infinity sign 1", "quiet NaN payload kept",
+           "quiet NaN payload trimmed", "signaling NaN payload kept", "signaling NaN payload trimmed",
+           "exact exponent above 0", "exact exponent 0", "exact exponent below 0"]
+    + [f"rounded to a power of ten direction {r}" for r in range(5)],
+    0x2D: ["zero sign 0", "zero sign 1", "infinity sign 0 with trailing bits",
+           "infinity sign 1 with trailing bits", "quiet NaN payload nonzero", "quiet NaN payload zero",
+           "signaling NaN payload nonzero", "signaling NaN payload zero",
+           "non-canonical declet in a finite source", "non-canonical declet in a NaN",
+           "BID coefficient above 10^16-1", "BID payload above 10^15-1", "bits 127:64 set",
+           "decimal64 subnormal source", "tiny rounded to 2^-1022"]
+    + [f"underflow direction {r}" for r in range(5)]
+    + [f"overflow direction {r} sign {sign}" for r in range(5) for sign in (0, 1)],
+}
+
+
 def binary_check(model, cases, label, every_class):
-    """Every case against the expected value, then the classes, directions, encodings and trap causes
-    that were checked, and float() against the own rounding under roundTiesToEven. With every_class,
-    a class, direction, encoding or cause left unchecked is a failure."""
-    passed = failed = cross = cross_failed = 0
+    """Every case against the expected value and, for a finite nonzero source, against the fraction
+    rule, then the classes, features, directions, encodings and trap causes that were checked. With
+    every_class, any of them left unchecked is a failure."""
+    passed = failed = ruled = rule_failed = 0
     seen = {}
+    names = ("result", "int", "flags", "trap", "cause", "writes", "sr_valid", "sr")
     for case in cases:
         want = expect(*case)
         got = model.exec(*case)
+        rule = fraction_rule(case)
+        if rule is not None:
+            ruled += 1
+            if got != rule:
+                rule_failed += 1
+                if rule_failed <= 20:
+                    diffs = ", ".join(f"{n} model {g:x} rule {w:x}"
+                                      for n, g, w in zip(names, got, rule) if g != w)
+                    print(f"{label} fraction rule mismatch: {describe(case)}: {diffs}")
         if got != want.fields():
             failed += 1
             if failed <= 20:
-                names = ("result", "int", "flags", "trap", "cause", "writes", "sr_valid", "sr")
                 diffs = ", ".join(f"{n} model {g:x} expected {w:x}"
                                   for n, g, w in zip(names, got, want.fields()) if g != w)
                 print(f"{label} mismatch: {describe(case)}: {diffs}")
@@ -1488,26 +1723,16 @@ def binary_check(model, cases, label, every_class):
         passed += 1
         op, fmt_index, rounding, a = case[:4]
         value = decode(FORMATS[fmt_index], a) if op == 0x2D and fmt_index < 2 else ("I", 0)
-        if value[0] == "F" and value[2]:
-            num, den = decimal_ratio(value[2], value[3])
-            try:
-                image = float_image(num / den)
-            except OverflowError:
-                image = B64_INF
-            cross += 1
-            own = round_binary64(0, num, den, 0)[0]
-            if own != image:
-                cross_failed += 1
-                if cross_failed <= 10:
-                    print(f"{label} float() disagrees for {describe(case)}: {image:016x}, own {own:016x}")
         direction = (case[7] >> 16) & 7 if rounding == 7 else rounding
         noncanonical = op == 0x2D and fmt_index < 2 and encode(FORMATS[fmt_index], value) != a & B64_ALL
-        for key in (("class", binary_class(case, want)), ("direction", direction), ("dynamic", rounding == 7),
-                    ("encoding", fmt_index), ("cause", want.cause), ("non-canonical", noncanonical)):
+        keys = [("class", binary_class(case, want)), ("direction", direction), ("dynamic", rounding == 7),
+                ("encoding", fmt_index), ("cause", want.cause), ("non-canonical", noncanonical)]
+        keys += [("feature", feature) for feature in binary_features(case, want)]
+        for key in keys:
             seen[(op,) + key] = seen.get((op,) + key, 0) + 1
 
-    failed += cross_failed
-    passed += cross - cross_failed
+    failed += rule_failed
+    passed += ruled - rule_failed
 
     for op in (0x2C, 0x2D):
         name = "binary64 to decimal64" if op == 0x2C else "decimal64 to binary64"
@@ -1527,52 +1752,157 @@ def binary_check(model, cases, label, every_class):
             empty.append("dynamic rounding")
         if op == 0x2D and not seen.get((op, "non-canonical", True)):
             empty.append("non-canonical sources")
+        features = [f"{f} {seen.get((op, 'feature', f), 0)}" for f in BINARY_FEATURES[op]]
+        print(f"{label} {name} features: " + ", ".join(features))
+        empty += [f for f in BINARY_FEATURES[op] if not seen.get((op, "feature", f))]
         if empty and every_class:
             failed += 1
             print(f"{label} {name}: nothing checked for {', '.join(empty)}")
-    print(f"{label}: {passed} passed, {failed} failed, float() agreed on {cross - cross_failed} of {cross}")
+    print(f"{label}: {passed} passed, {failed} failed, "
+          f"fraction rule agreed on {ruled - rule_failed} of {ruled}")
     return passed, failed
 
 
-def binary_examples(model):
-    """The examples of the interface manual, in their directions and with their flags."""
-    d64 = FORMATS[0]
-    checks = [
-        (0x2C, 0x3FE0000000000000, ("F", 0, 5, -1), 0),
-        (0x2C, 0x4450000000000000, ("F", 0, 1180591620717411, 6), F_INEXACT),
-        (0x2C, 0x4415AF1D78B58C40, ("F", 0, 1000000000000000, 5), 0),
-        (0x2C, 0x0000000000000000, ("F", 0, 0, 0), 0),
-        (0x2C, 0x8000000000000000, ("F", 1, 0, 0), 0),
-        (0x2C, B64_INF, ("I", 0), 0),
-        (0x2C, 1 << 63 | B64_INF, ("I", 1), 0),
-        (0x2C, B64_INF | B64_QUIET | 123, ("N", 0, 123, False), 0),
-        (0x2C, 1 << 63 | B64_INF | B64_QUIET | 10**15, ("N", 1, 0, False), 0),
-        (0x2C, B64_INF | 77, ("N", 0, 77, False), F_INVALID),
-        (0x2D, ("F", 0, 3, -324), 0x0000000000000001, F_UNDERFLOW | F_INEXACT),
-        (0x2D, ("F", 0, 8, -324), 0x0000000000000002, F_UNDERFLOW | F_INEXACT),
-        (0x2D, ("F", 0, 1, 309), 0x7FF0000000000000, F_OVERFLOW | F_INEXACT),
-        (0x2D, ("F", 1, 0, 200), 0x8000000000000000, 0),
-        (0x2D, ("N", 1, 10**15 - 1, True), 0xFFF8000000000000 | (10**15 - 1), F_INVALID),
+def both_encodings(value, upper=0):
+    return {index: encode(FORMATS[index], value) | upper for index in (0, 1)}
+
+
+B64_MAX_SUBNORMAL = (1 << 52) - 1
+B64_MIN_NORMAL = 1 << 52
+NEGATIVE = 1 << 63
+OVERFLOWING = [
+    (0, B64_INF, NEGATIVE | B64_INF), (1, B64_INF, NEGATIVE | B64_INF), (2, B64_INF, NEGATIVE | B64_MAX),
+    (3, B64_MAX, NEGATIVE | B64_INF), (4, B64_MAX, NEGATIVE | B64_MAX),
+]
+SMALLEST_SUBNORMAL = [
+    (0, 0, NEGATIVE), (1, 0, NEGATIVE), (2, 1, NEGATIVE), (3, 0, NEGATIVE | 1), (4, 0, NEGATIVE),
+]
+BELOW_NORMAL = [
+    (0, B64_MAX_SUBNORMAL, NEGATIVE | B64_MAX_SUBNORMAL),
+    (1, B64_MAX_SUBNORMAL, NEGATIVE | B64_MAX_SUBNORMAL),
+    (2, B64_MIN_NORMAL, NEGATIVE | B64_MAX_SUBNORMAL),
+    (3, B64_MAX_SUBNORMAL, NEGATIVE | B64_MIN_NORMAL),
+    (4, B64_MAX_SUBNORMAL, NEGATIVE | B64_MAX_SUBNORMAL),
+]
+ABOVE_NORMAL = [
+    (0, B64_MIN_NORMAL | 1), (1, B64_MIN_NORMAL | 1), (2, B64_MIN_NORMAL | 2), (3, B64_MIN_NORMAL | 1),
+    (4, B64_MIN_NORMAL | 1),
+]
+# 2^-23 is 11920928955078125E-23, a tie at 16 digits
+SEVENTEEN_DIGIT_TIE = [(0, 2, 2), (1, 3, 3), (2, 3, 2), (3, 2, 3), (4, 2, 2)]
+
+
+def manual_rows():
+    """(opcode, direction, source, result, flags, trap enables) from the tables and examples of the
+    interface manual. A 2C source is a binary64 image and its result a decimal value, a 2D source is a
+    decimal value or an image for each encoding and its result a binary64 image."""
+    rows = [
+        (0x2C, 0, 0x3FE0000000000000, ("F", 0, 5, -1), 0),
+        (0x2C, 0, 0x4450000000000000, ("F", 0, 1180591620717411, 6), F_INEXACT),
+        (0x2C, 0, 0x4415AF1D78B58C40, ("F", 0, 1000000000000000, 5), 0),
+        (0x2C, 0, 0x0000000000000000, ("F", 0, 0, 0), 0),
+        (0x2C, 0, 0x8000000000000000, ("F", 1, 0, 0), 0),
+        (0x2C, 0, B64_INF, ("I", 0), 0),
+        (0x2C, 0, NEGATIVE | B64_INF, ("I", 1), 0),
+        (0x2C, 0, B64_INF | B64_QUIET | 123, ("N", 0, 123, False), 0),
+        (0x2C, 0, NEGATIVE | B64_INF | B64_QUIET | 10**15, ("N", 1, 0, False), 0),
+        (0x2C, 0, B64_INF | 77, ("N", 0, 77, False), F_INVALID),
+        (0x2D, 0, ("F", 0, 3, -324), 0x0000000000000001, F_UNDERFLOW | F_INEXACT),
+        (0x2D, 0, ("F", 0, 8, -324), 0x0000000000000002, F_UNDERFLOW | F_INEXACT),
+        (0x2D, 0, ("F", 0, 1, 309), 0x7FF0000000000000, F_OVERFLOW | F_INEXACT),
+        (0x2D, 0, ("F", 1, 0, 200), 0x8000000000000000, 0),
+        (0x2D, 0, ("N", 1, 10**15 - 1, True), 0xFFF8000000000000 | (10**15 - 1), F_INVALID),
+
+        # exact results take the exponent closest to 0
+        (0x2C, 0, 0x3FF0000000000000, ("F", 0, 1, 0), 0),
+        (0x2C, 0, 0x3FC0000000000000, ("F", 0, 125, -3), 0),
+        (0x2C, 0, 0x4340000000000000, ("F", 0, 9007199254740992, 0), 0),
+        (0x2C, 0, 0x4480F0CF064DD592, ("F", 0, 1000000000000000, 7), 0),
+        (0x2C, 0, 0xBE90000000000000, ("F", 1, 2384185791015625, -22), 0),
+
+        # 16 digits of the smallest subnormal and of the largest finite value
+        (0x2C, 0, 0x0000000000000001, ("F", 0, 4940656458412465, -339), F_INEXACT),
+        (0x2C, 2, 0x0000000000000001, ("F", 0, 4940656458412466, -339), F_INEXACT),
+        (0x2C, 3, NEGATIVE | 1, ("F", 1, 4940656458412466, -339), F_INEXACT),
+        (0x2C, 0, B64_MAX, ("F", 0, 1797693134862316, 293), F_INEXACT),
+        (0x2C, 4, B64_MAX, ("F", 0, 1797693134862315, 293), F_INEXACT),
+
+        # NaN payloads and quieting
+        (0x2C, 0, NEGATIVE | B64_INF | B64_QUIET | (10**15 - 1), ("N", 1, 10**15 - 1, False), 0),
+        (0x2C, 0, B64_INF | B64_FRAC, ("N", 0, 0, False), 0),
+        (0x2C, 0, B64_INF | 1 << 50, ("N", 0, 0, False), F_INVALID),
+        (0x2C, 0, NEGATIVE | B64_INF | (10**15 - 1), ("N", 1, 10**15 - 1, False), F_INVALID),
+        (0x2C, 0, NEGATIVE | B64_INF | 1, ("N", 1, 1, False), F_INVALID, F_INVALID),
+        (0x2C, 0, 0x4450000000000000, ("F", 0, 1180591620717411, 6), F_INEXACT, F_INEXACT),
+        (0x2C, 0, 0x3FE0000000000000, ("F", 0, 5, -1), 0, 0x1F),
+
+        # the normal threshold
+        (0x2D, 0, ("F", 0, 2225073858507201, -323), B64_MAX_SUBNORMAL, F_UNDERFLOW | F_INEXACT),
+        (0x2D, 2, ("F", 0, 2225073858507201, -323), B64_MIN_NORMAL, F_UNDERFLOW | F_INEXACT),
+        (0x2D, 0, ("F", 0, 2225073858507202, -323), B64_MIN_NORMAL | 1, F_INEXACT),
+        (0x2D, 0, ("F", 0, 3, -324), 0x0000000000000001, F_UNDERFLOW | F_INEXACT, F_UNDERFLOW),
+
+        # zeros, infinities and NaNs of every encoding
+        (0x2D, 0, ("F", 1, 0, -398), NEGATIVE, 0),
+        (0x2D, 0, ("F", 0, 0, 369), 0, 0),
+        (0x2D, 0, {1: NEGATIVE | 3 << 61 | 398 << 51 | ((1 << 51) - 1)}, NEGATIVE, 0),
+        (0x2D, 0, {0: encode(FORMATS[0], ("F", 0, 0, 0)) | 0x3FF}, 0x408F380000000000, 0),
+        (0x2D, 0, both_encodings(("F", 0, 5, -1), B64_ALL << 64), 0x3FE0000000000000, 0),
+        (0x2D, 0, {0: 0x7BFFFFFFFFFFFFFF, 1: 0x7BFFFFFFFFFFFFFF}, B64_INF, 0),
+        (0x2D, 0, {0: 0xFBFFFFFFFFFFFFFF, 1: 0xFBFFFFFFFFFFFFFF}, NEGATIVE | B64_INF, 0),
+        (0x2D, 0, {0: 0x7DFC000000000005, 1: 0x7DFC000000000005}, B64_INF | B64_QUIET | 5, 0),
+        (0x2D, 0, {0: 0x7C000000000003FF}, B64_INF | B64_QUIET | 999, 0),
+        (0x2D, 0, {0: 0xFE000000000003FF}, NEGATIVE | B64_INF | B64_QUIET | 999, F_INVALID),
+        (0x2D, 0, {1: 0x7C00000000000000 | 10**15}, B64_INF | B64_QUIET, 0),
+        (0x2D, 0, {1: 0xFE00000000000000 | ((1 << 50) - 1)}, NEGATIVE | B64_INF | B64_QUIET, F_INVALID),
+        (0x2D, 0, ("N", 1, 10**15 - 1, True), 0xFFF8000000000000 | (10**15 - 1), F_INVALID, F_INVALID),
+        (0x2D, 0, ("F", 0, 1, 309), B64_INF, F_OVERFLOW | F_INEXACT, F_OVERFLOW),
     ]
+    for direction, positive, negative in OVERFLOWING:
+        for value in (("F", 0, 1, 309), ("F", 0, 10**16 - 1, 369)):
+            rows.append((0x2D, direction, value, positive, F_OVERFLOW | F_INEXACT))
+            rows.append((0x2D, direction, ("F", 1) + value[2:], negative, F_OVERFLOW | F_INEXACT))
+    for direction, positive, negative in SMALLEST_SUBNORMAL:
+        rows.append((0x2D, direction, ("F", 0, 1, -398), positive, F_UNDERFLOW | F_INEXACT))
+        rows.append((0x2D, direction, ("F", 1, 1, -398), negative, F_UNDERFLOW | F_INEXACT))
+    for direction, positive, negative in BELOW_NORMAL:
+        rows.append((0x2D, direction, ("F", 0, 2225073858507201, -323), positive, F_UNDERFLOW | F_INEXACT))
+        rows.append((0x2D, direction, ("F", 1, 2225073858507201, -323), negative, F_UNDERFLOW | F_INEXACT))
+    for direction, positive in ABOVE_NORMAL:
+        rows.append((0x2D, direction, ("F", 0, 2225073858507202, -323), positive, F_INEXACT))
+    for direction, positive, negative in SEVENTEEN_DIGIT_TIE:
+        for sign, last in ((0, positive), (1, negative)):
+            result = ("F", sign, 1192092895507810 + last, -22)
+            rows.append((0x2C, direction, sign << 63 | 0x3E80000000000000, result, F_INEXACT))
+    return rows
+
+
+def binary_examples(model):
+    """The examples and table rows of the interface manual in both encodings, which the model and the
+    checker must both give."""
     passed = failed = 0
-    for op, source, result, flags in checks:
-        for fmt_index in (0, 1):
-            fmt = FORMATS[fmt_index]
+    for row in manual_rows():
+        op, direction, source, result, flags = row[:5]
+        enables = row[5] if len(row) > 5 else 0
+        status = enables << 8
+        if op == 0x2C:
+            images = {0: source, 1: source}
+        else:
+            images = source if isinstance(source, dict) else both_encodings(source)
+        for fmt_index, image in images.items():
             if op == 0x2C:
-                case = (op, fmt_index, 0, 0, 0, 0, source, 0)
-                want = (encode(fmt, result), 0, flags, 0, 0, 1, 0, 0)
+                case = (op, fmt_index, direction, 0, 0, 0, image, status)
             else:
-                case = (op, fmt_index, 0, encode(fmt, source), 0, 0, 0, 0)
-                want = (0, result, flags, 0, 0, 0, 0, 0)
+                case = (op, fmt_index, direction, image, 0, 0, 0, status)
+            want = settle(op, fmt_index, result, flags, bool(flags & F_UNDERFLOW), status)
             got = model.exec(*case)
-            if got == want and expect(*case).fields() == want:
+            checker = expect(*case).fields()
+            if got == want and checker == want:
                 passed += 1
             else:
                 failed += 1
-                print(f"binary64 example {describe(case)}: model {got}, checker {expect(*case).fields()}, "
-                      f"manual {want}")
-    assert d64.p == 16
-    print(f"binary64 examples: {passed} passed, {failed} failed")
+                print(f"binary64 manual row {describe(case)}: model {got}, checker {checker}, manual {want}")
+    print(f"binary64 manual rows: {passed} passed, {failed} failed")
     return passed, failed
 
 
@@ -1647,9 +1977,15 @@ def main():
     tally(binary_examples(model))
     binary_cases = from_binary_cases(rng) + to_binary_cases(rng, operands) + binary_illegal_cases(rng)
     tally(binary_check(model, binary_cases, "binary64 classes", True))
+    worst = worst_cases()
+    for op in (0x2C, 0x2D):
+        if not any(case[0] == op for case in worst):
+            tally((0, 1))
+            print(f"binary64 worst cases: no source for opcode {op:02X}")
+    tally(binary_check(model, worst, "binary64 worst cases", False))
     tally(binary_check(model, binary_random_cases(rng, operands, args.binary), "binary64 random", False))
-    print(f"binary64 conversions: {len(binary_cases)} class cases and {args.binary} random cases "
-          f"in {time.monotonic() - started:.1f} s")
+    print(f"binary64 conversions: {len(binary_cases)} class cases, {len(worst)} worst cases and "
+          f"{args.binary} random cases in {time.monotonic() - started:.1f} s")
 
     print(f"model-check: {total_pass} passed, {total_fail} failed")
     return 1 if total_fail or not total_pass else 0

@@ -54,7 +54,7 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 | `make formal-sim` | Runs the proved properties as concurrent assertions in Verilator under random legal stimulus. |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` (deliberate test bugs) and runs the test that catches it, or proves it equivalent with eqy. Each bug of `dv/mutants/planted.tsv` must make its named test fail. |
 | `make gate` | Runs the whole block on the netlists of `make synth` in Icarus and compares it with the reference model (not in CI, because it needs the netlists and cell models of the flow). |
-| `make model-check` | Checks the C reference model against Python's decimal module, and its binary64 conversions against exact rational arithmetic, in 20 s (not in CI, because it checks the model rather than the RTL, and the model changes seldom). |
+| `make model-check` | Checks the C reference model against Python's decimal module, and its binary64 conversions against exact rational arithmetic, in 34 s (not in CI, because it checks the model rather than the RTL, and the model changes seldom). |
 | `make bin-search` | Finds the exact smallest distance of the binary64 and decimal64 sources of every exponent range to their rounding boundaries, checks it against the exactness threshold of vdf_bin, and writes the 40 closest sources of each direction to `dv/tests/cases/bin_worst.txt` (not in CI, because it checks the constants rather than the RTL; it takes 13 s). |
 | `make elem-model` | Checks the bit-accurate model of the vdf_elem datapath against Python's decimal module (not in CI, because it takes 14 minutes on 2 cores). |
 | `make synth` | Synthesizes each unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7 and times them at the slow (WC) and fast (BC) corners (not in CI, because it needs the OpenROAD flow and takes 35 minutes on 8 cores). |
@@ -117,7 +117,7 @@ Pairs of figures are decimal64 and decimal128.
 | elementary functions, decimal128, exact and special arguments | the interface manual's rule | 663, none wrong | `make accuracy` |
 | binary64 to decimal64, 200,000 fixed-seed arguments over all exponents and the five directions | every result correctly rounded | 200,000 correctly rounded, none wrong | `make accuracy` |
 | decimal64 to binary64, 200,000 fixed-seed arguments over all exponents and the five directions | every result correctly rounded | 200,000 correctly rounded, none wrong | `make accuracy` |
-| reference model against Python's decimal module, and its binary64 conversions against exact fractions | no mismatch | 538,023 cases, 0 failed | `make model-check` |
+| reference model against Python's decimal module, and its binary64 conversions against exact fractions | no mismatch | 693,138 cases, 0 failed | `make model-check` |
 | closest binary64 to decimal64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 90.7 (0x1733E07D2C0CB1E9) | `make bin-search` |
 | closest decimal64 to binary64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 8.4e11 (3743626360493413E-165) | `make bin-search` |
 
