@@ -354,7 +354,7 @@ Operations
      - ``i_op_int``
      - new status register, written at commit
 
-Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, a binary64 conversion with a decimal128 format, or a status write whose rounding-mode field is above 4, completes as an illegal operation, which traps with cause 7 and writes nothing.
+Every other opcode is undefined. An operation with an undefined opcode, format or rounding encoding, a binary64 conversion with a decimal128 format, or a status write whose rounding-mode field is above 4, completes as an illegal operation, which traps with cause 7, returns zero as its integer result and writes nothing.
 
 Arithmetic follows IEEE 754-2008 with the following choices.
 
