@@ -148,7 +148,8 @@ module vdf_cvt
 
   a_format_sides :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && op_format |-> i_upk.ctl.d128 == op[1] && i_upk.ctl.bid == op[0]);
+    i_valid && op_format |->
+      i_upk.ctl.d128 == op[FMT_D128_BIT] && i_upk.ctl.bid == op[FMT_BID_BIT]);
 
   a_from_int_exponent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -76,11 +76,9 @@ module vdf_issue
 
   localparam int PTR_W = $clog2(IQ_DEPTH);
 
-  // source slots and format bits
+  // source slots
   localparam int SRC_B = 1;
   localparam int SRC_C = 2;
-  localparam int FMT_D128_BIT = 1;
-  localparam int FMT_BID_BIT = 0;
 
   // issue queue and head copy
   logic      [ IQ_DEPTH-1:0] iq_valid_r;

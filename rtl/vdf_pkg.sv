@@ -201,8 +201,11 @@ package vdf_pkg;
     OP_SR_WRITE = 6'h31
   } opcode_e;
 
-  // Bit 1 of the format field selects decimal128 and bit 0 selects BID. Only the testbenches use
-  // these codes, because the RTL reads the two bits.
+  // format bits
+  localparam int FMT_D128_BIT = 1;
+  localparam int FMT_BID_BIT = 0;
+
+  // only the testbenches use the whole codes, because the RTL reads the two bits
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [FMT_W-1:0] FMT_D64_DPD = 3'd0;
   localparam logic [FMT_W-1:0] FMT_D64_BID = 3'd1;
@@ -487,7 +490,7 @@ package vdf_pkg;
 
   // the binary64 conversions have no decimal128 side
   function automatic logic op_fmt_legal(opcode_e op, logic [FMT_W-1:0] fmt);
-    return fmt_legal(fmt) && !(op_binary(op) && fmt[1]);
+    return fmt_legal(fmt) && !(op_binary(op) && fmt[FMT_D128_BIT]);
   endfunction
 
   function automatic pipe_e op_pipe(opcode_e op);
@@ -541,7 +544,7 @@ package vdf_pkg;
       OP_CVT_D64DPD, OP_CVT_D64BID: op_d128 = 1'b0;
       // to-integer takes the integer from the last stage of the decimal128 BID encoder
       OP_CVT_D128DPD, OP_CVT_D128BID, OP_CVT_TO_S64, OP_CVT_TO_U64: op_d128 = 1'b1;
-      default: op_d128 = fmt[1];
+      default: op_d128 = fmt[FMT_D128_BIT];
     endcase
   endfunction
 
@@ -562,7 +565,7 @@ package vdf_pkg;
     case (op)
       OP_CVT_D64DPD, OP_CVT_D128DPD: op_bid = 1'b0;
       OP_CVT_D64BID, OP_CVT_D128BID: op_bid = 1'b1;
-      default: op_bid = fmt[0];
+      default: op_bid = fmt[FMT_BID_BIT];
     endcase
   endfunction
 

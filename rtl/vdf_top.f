@@ -1,7 +1,7 @@
 rtl/vdf_pkg.sv
-rtl/vdf_unpack_pkg.sv
 rtl/vdf_round_pkg.sv
 rtl/vdf_bin_pkg.sv
+rtl/vdf_unpack_pkg.sv
 rtl/vdf_mul_pkg.sv
 rtl/vdf_div_pkg.sv
 rtl/vdf_elem_pkg.sv

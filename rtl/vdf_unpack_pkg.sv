@@ -14,14 +14,14 @@ package vdf_unpack_pkg;
   localparam int LOW_ENTRY_W = 6;
 
   // The binary64 significand is shifted by the fine part of its exponent, which is the low
-  // five bits of the biased exponent plus FINE_OFFSET and wraps at FINE_WRAP.
-  localparam int FINE_W = 5;
+  // FINE_W bits of the biased exponent plus FINE_OFFSET and wraps at FINE_WRAP.
+  localparam int FINE_W = vdf_bin_pkg::B2D_FINE_W;
   localparam int FINE_STEP = 2 ** FINE_W;
   localparam int FINE_OFFSET = FINE_STEP - (B64_BIAS + B64_FRAC_W) % FINE_STEP;
   localparam int FINE_WRAP = FINE_STEP - FINE_OFFSET;
   localparam int SCALED_W = B64_PREC + FINE_OFFSET + FINE_STEP - 1;
   localparam int SHIFTED_W = B64_PREC + FINE_STEP - 1;
-  localparam int SHIFTED_DIGITS = 26;
+  localparam int SHIFTED_DIGITS = vdf_bin_pkg::B2D_SOURCE_DIGITS;
 
   typedef logic [SHIFTED_W-1:0] shifted_t;
   typedef logic [CONVERT_BIN_W-1:0][4*CONVERT_DIGITS-1:0] weight_t;
