@@ -202,7 +202,11 @@ Netlist checks
 
 The RTL can change after a partition is laid out. ``make netlist-check-<partition> GOLD_SYNTH=<folder>`` compares the netlist of ``make synth-<partition>`` on this tree with the one in the synthesis folder of the commit that was laid out. The two are first compared as text without comments, attributes and blank lines, and a match is reported as "same". When they differ, the check proves them equivalent with Yosys and ABC over the cell functions of the Liberty files, with the flops matched by register name, and reports "equivalent".
 
-Synthesis numbers the registers of a glue partition or leaves some unnamed. ``NETLIST_MAP``, by default ``syn/netlist_map/<partition>.map``, renames the numbered registers and glue ports of the new netlist to those laid out. ``syn/glue_register_map.py`` pairs the registers of two glues by the wires they drive. The maps of vdf_elem_glue and vdf_mul_glue fit the glue files of one run of the glue step, because the numbering of unnamed glue ports changes from run to run. vdf_elem_glue is checked with the map of its numbered registers and glue ports, vdf_mul_glue with the map of its numbered registers, and vdf_mul_sum with the map of six unnamed registers. The maps of vdf_issue, vdf_elem_glue and vdf_mul_glue were made for their release 1.0 layouts. These partitions were laid out again for the binary64 conversions, so a check against the new layouts that needs more than a text match needs new maps, which have not been made.
+Synthesis numbers the registers of a glue partition or leaves some unnamed. ``NETLIST_MAP``, by default ``syn/netlist_map/<partition>.map``, renames the numbered registers and glue ports of the new netlist to those laid out. ``syn/glue_register_map.py`` pairs the registers of two glues by the wires they drive. vdf_mul_sum is checked with the map of six unnamed registers.
+
+vdf_issue, vdf_elem_glue and vdf_mul_glue need no map against their layouts of commit abf2832, and the maps made for their release 1.0 layouts were removed. ``make netlist-check-<partition>`` with ``GOLD_SYNTH`` set to the ``pnr`` folder of those layouts, which holds the netlists they were laid out from, gives the same netlist for vdf_issue and vdf_elem_glue and an equivalent one for vdf_mul_glue, whose glue file lists two ports in the other order.
+
+The glue step does not always write the same file for the same RTL. In five runs on one tree, the six unnamed output ports of vdf_elem_glue were numbered in three different ways. In three runs, vdf_mul_glue listed two of its ports (``pass_valid_r[0]_3_`` and ``bin_pass_valid_r[0]_3_``) in either order. A different port order is proved equivalent without a map. A vdf_elem_glue whose unnamed ports are numbered otherwise than in its layout fails the check, unless ``NETLIST_MAP`` gives port lines made for that glue file.
 
 For the layouts before commit e8deb3c, the reference is the netlist of ``make synth-<partition>`` on commit e8deb3c, which is the same as theirs after dropping comments and attributes. For later layouts it is the layout's own synthesized netlist.
 

@@ -191,7 +191,7 @@ The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_e
 | WC | 37 | 0 | 74 | 0 |
 | BC | 1,160 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit abf2832, which took 26 minutes with two jobs. The RTL changed after that commit only in assertions, comments, package types and parameter derivations, and `make netlist-check` gives the same netlists of vdf_bin, vdf_round and vdf_issue on this tree. The worst setup path of the block is the residual of vdf_div (+37 ps). vdf_round's worst path, +120 ps, ends at its output register after the binary64 stage, and vdf_unpack alone has +81 ps at the BCD register of its shared converter, which the binary shift of a binary64 source now feeds (+762 ps in vdf_top). vdf_bin with its tables takes 19,055 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits. The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
+These figures come from `make synth` on commit abf2832, which took 26 minutes with two jobs. The RTL changed after that commit only in assertions, comments, package types and parameter derivations, and `make netlist-check` gives the same netlist of every unit and of vdf_top on this tree. The worst setup path of the block is the residual of vdf_div (+37 ps). vdf_round's worst path, +120 ps, ends at its output register after the binary64 stage, and vdf_unpack alone has +81 ps at the BCD register of its shared converter, which the binary shift of a binary64 source now feeds (+762 ps in vdf_top). vdf_bin with its tables takes 19,055 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits. The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
 
 ### Layout
 
@@ -200,15 +200,15 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations | Netlist of this tree |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | vdf_issue | abf2832 | 14,576 | 1,812 | 56% | 252 | 20 | 681 | 28 | 0 at both corners | 0 | 0 | same |
-| vdf_unpack_convert | abf2832 | 31,246 | 3,803 | 55% | 19 | 47 | 989 | 44 | 0 at both corners | 0 | 0 | not checked |
-| vdf_unpack_lane | abf2832 | 9,128 | 1,130 | 51% | 513 | 58 | 803 | 49 | 0 at both corners | 0 | 0 | not checked |
-| vdf_unpack_glue | abf2832 | 5,603 | 515 | 6% | 895 | 41 | 969 | 51 | 0 at both corners | 0 | 0 | not checked |
-| vdf_glue | abf2832 | 4,318 | 325 | 4% | 294 | 330 | 622 | 295 | 0 at both corners | 0 | 0 | not checked |
-| vdf_elem_glue | abf2832 | 11,276 | 1,302 | 27% | 481 | 31 | 793 | 43 | 0 at both corners | 0 | 0 | not checked |
-| vdf_add | abf2832 | 16,382 | 2,150 | 54% | 893 | 27 | 1,393 | 19 | 0 at both corners | 0 | 0 | not checked |
-| vdf_cvt | abf2832 | 2,983 | 428 | 56% | 1,196 | 37 | 1,547 | 50 | 0 at both corners | 0 | 0 | not checked |
-| vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | not checked |
-| vdf_div | abf2832 | 37,136 | 4,077 | 53% | 12 | 35 | 836 | 49 | 0 at both corners | 0 | 0 | not checked |
+| vdf_unpack_convert | abf2832 | 31,246 | 3,803 | 55% | 19 | 47 | 989 | 44 | 0 at both corners | 0 | 0 | same |
+| vdf_unpack_lane | abf2832 | 9,128 | 1,130 | 51% | 513 | 58 | 803 | 49 | 0 at both corners | 0 | 0 | same |
+| vdf_unpack_glue | abf2832 | 5,603 | 515 | 6% | 895 | 41 | 969 | 51 | 0 at both corners | 0 | 0 | same |
+| vdf_glue | abf2832 | 4,318 | 325 | 4% | 294 | 330 | 622 | 295 | 0 at both corners | 0 | 0 | same |
+| vdf_elem_glue | abf2832 | 11,276 | 1,302 | 27% | 481 | 31 | 793 | 43 | 0 at both corners | 0 | 0 | same |
+| vdf_add | abf2832 | 16,382 | 2,150 | 54% | 893 | 27 | 1,393 | 19 | 0 at both corners | 0 | 0 | same |
+| vdf_cvt | abf2832 | 2,983 | 428 | 56% | 1,196 | 37 | 1,547 | 50 | 0 at both corners | 0 | 0 | same |
+| vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | equivalent |
+| vdf_div | abf2832 | 37,136 | 4,077 | 53% | 12 | 35 | 836 | 49 | 0 at both corners | 0 | 0 | same |
 | vdf_bin | 2cc50f2 | 20,136 | 2,516 | 52% | 651 | 29 | 1,286 | 23 | 0 at both corners | 0 | 0 | same |
 | vdf_round | 2cc50f2 | 26,981 | 3,151 | 50% | 58 | 35 | 1,036 | 50 | 0 at both corners | 0 | 0 | same |
 | vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 | equivalent |
@@ -222,7 +222,7 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 | same |
 
-The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` found the same netlists of vdf_issue, vdf_bin and vdf_round on this tree as on commit abf2832, and it was not run for the other partitions of that commit. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
+The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` on this tree gives the same netlists as the synthesis of commit abf2832 for every partition that this synthesis holds. Against the netlists that the layouts of commit abf2832 were made from, it gives the same netlist for each of those partitions except vdf_mul_glue, which is equivalent because its glue file lists two ports in the other order. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
 
 ## Known issues
 
@@ -237,7 +237,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - An FMA stream with a binary64 conversion in every fourth item takes 168 cycles for 72 FMAs and 24 conversions, against 144 for the array cycles alone (`make test`, top_bin_fma_mix, listed in `dv/known_failures.txt`). The passes of a conversion start two cycles after the array cycle that a multiply issued in the same cycle would take, because vdf_bin builds its first pass operand from the decoded source and a table lookup. Issue takes one operation per cycle, so no other operation can use the array cycle of the conversion's own issue slot. Closing the gap needs the first pass operand ready in the cycle in which a multiply's operands reach the array, with the constant looked up during decode, and that has not been built. An independent stream of conversions sustains one per 3 cycles, as its target asks.
 - A divide result, and an elementary result that asks too early to be announced, waits at most 21 cycles in decimal64 and 20 in decimal128 for a round slot, against 15 and 14 before the binary64 conversions. The lead of an announced elementary result grew from 14 to 20 cycles so that its round slot lies beyond the round exit that issue books for a conversion, and the late bookings lie beyond that lead. The wait adds to the dispatch-to-report time of such a result, not to its cycles in vdf_div or vdf_elem.
 - An exact binary64 to decimal64 result takes the exponent closest to 0 that its coefficient allows (*Interface*). The convertFormat clause of the standard has not been read, because no copy of the standard is available to the project, so this rule rests on the architecture and agrees with Python's `Decimal.from_float`, which `make model-check` compares the model with.
-- A review of the conversion RTL left four points open. The first would change netlists that have been laid out, and the other three reach into vdf_pkg, vdf_issue, vdf_unpack and vdf_mul beyond the conversion and were left for a later change. The datapath registers of vdf_bin load in every cycle without an enable, so they also follow the products of elementary passes on the shared product bus and cost power. vdf_unpack_pkg restates the fine-shift width and source digits of vdf_bin_pkg instead of reading them. The format bits are named only inside vdf_issue, so the format check of the conversions in vdf_pkg reads a bare bit. A borrowed pass marks its owner through the result-kind field of its record.
+- A review of the conversion RTL left two points open. The first would change netlists that have been laid out, and the second reaches beyond the conversion and was left for a later change. The datapath registers of vdf_bin load in every cycle without an enable, so they also follow the products of elementary passes on the shared product bus and cost power. A borrowed pass marks its owner through the result-kind field of its record.
 - The generated table of factor numbers, indexed by the two leading coefficient digits, is written into both vdf_elem_c1_rom and vdf_elem_log_first_rom, because it left the generated package when vdf_elem_pkg became hand-written. One table module for it would change the netlists of the vdf_elem partitions, which keep their release 1.0 layouts.
 - Round, holding-line and multiplier bookings of a flushed add, multiply or conversion are not released, because each row of the reservation table holds one bit per cycle, without the tag of the operation that booked it. Those slots stay unused until they pass, and no result is affected. The booked pair of a flushed divide or elementary result is released, because the table keeps the tag and the pair of the one operation in flight in each of those units.
 - A borrowed-pass request of an elementary operation is granted in the cycle in which a flush removes that operation, because vdf_elem masks its result request and announcement with the flush but not its pass request. The multiplier cycles booked for that pass go unused and can hold a multiply at the head of the issue queue. No result is affected.
