@@ -231,7 +231,7 @@ Mutants
 
 A failed check or the testbench's watchdog counts as a catch. A build error, a wall-clock time-out or a test missing from ``dv/tests.txt`` fails the run.
 
-The mutant builds rely on ccache, which serves the unchanged generated files. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
+The mutant builds rely on ccache, which serves the unchanged generated files. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole. A copy keeps only its log once its verdict is in, so the run needs disk for one testbench build per job rather than one per mutant, which would take about 19 GB.
 
 Rows of the table
 ~~~~~~~~~~~~~~~~~
