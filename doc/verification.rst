@@ -76,7 +76,7 @@ Elementary operations under traffic
 Binary64 conversions
 --------------------
 
-The tests of the binary64 conversions run every case in both decimal encodings and, unless stated, in all five rounding directions (``top_bin_latency`` and ``top_bin_fma_mix`` draw the direction and encoding at random), and the scoreboard checks the report, the register write or integer result and the flags against the reference model.
+The tests of the binary64 conversions run every case in both decimal encodings and, unless stated, in all five rounding directions (``top_bin_latency``, ``top_bin_fma_mix`` and the tests from ``top_bin_reset`` to ``top_bin_traffic`` draw the direction and encoding at random), and the scoreboard checks the report, the register write or integer result and the flags against the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -99,6 +99,22 @@ The tests of the binary64 conversions run every case in both decimal encodings a
      - The cycles in vdf_bin and vdf_round and from dispatch to report, the spacing of independent conversion streams, and FMA streams with conversions against a model of the booking rules of the interface manual.
    * - ``top_bin_fma_mix``
      - An FMA stream with a conversion in every fourth item, which must take no more cycles than the array cycles of its operations. It fails and is listed as a known failure.
+   * - ``top_bin_reset``
+     - A one-cycle reset from 1 to 26 cycles after the dispatch of a conversion of either direction, with multiplies, an exp and a status write in flight, and with commits, a flush and load data on the ports in the reset cycle, which must be ignored. Conversions with dynamic rounding, a load and a multiply are taken in the first cycle after reset, and a conversion from binary64 taken then must report 21 cycles after its dispatch.
+   * - ``top_bin_forward``
+     - A conversion to binary64 whose source is the result of a conversion from binary64, an add, multiply, FMA, divide, exp, decimal128 add, conversion from decimal128 or from an integer, or a load, in flight or held uncommitted for 25 cycles, with up to four operations between them. A conversion to binary64 that names the register as its destination between a load and its readers must leave the value of the load.
+   * - ``top_bin_store``
+     - Commit pairs of a conversion and a store, a load or another conversion of one register in both lane orders, and conversions that trap in lane 1 beside a store. The store must take the value that the ordering rules of the interface manual give.
+   * - ``top_bin_flush``
+     - A flush in every cycle from the dispatch of a conversion to two cycles after its report, which removes the conversion or only the conversion behind it. The replay that takes the flushed tag is turned into another conversion, a conversion the other way, a multiply or an add, whose result must not show the flushed work.
+   * - ``top_bin_dynamic``
+     - Status writes of a new rounding direction and new trap enables, some with an undefined direction, between groups of one to three conversions with dynamic rounding, on inexact operands and exact ties.
+   * - ``top_bin_sources``
+     - Infinities and NaNs of both encodings with bits set after the marker and payloads of 0, 1, 10^15-1, 10^15 and 2^50-1, and binary64 NaN payloads from 0 to 2^51-1, each alone with traps disabled and with every trap enabled, which must report 23 and 21 cycles after dispatch. Each of the 24 non-canonical declets in each declet position, and large-form BID coefficients from 2^53 to 2^54-1. Decimal128 and undefined formats in every direction must be illegal and report after 10 cycles.
+   * - ``top_bin_slots``
+     - A divide followed by 15 conversions, FMAs, adds, multiplies and exp operations that start 0 to 29 cycles after it. Beyond its wait when alone, the divide result must wait at most 21 cycles (decimal64) or 20 (decimal128) for a round slot and an add at most 4 cycles in the holding line, and a conversion must report as many cycles after leaving vdf_bin as when alone.
+   * - ``top_bin_traffic``
+     - Both conversions among loads, stores, FMAs, adds, elementary operations and divides on recently written registers, with a status write every 40 operations, illegal formats, non-canonical sources, flushes with load data in the flush cycle, and a reset every 1000 operations.
 
 ``ctrl_bin_booking``, ``ctrl_bin_late`` and ``ctrl_bin_mix`` run the conversion bookings on vdf_issue with modelled pipes. ``ctrl_bin_booking`` issues conversions alone, with decimal128 formats that must be illegal, and before and after multiplies, elementary operations and other conversions, and checks each issue cycle and the spacing of conversion streams against the booking rules. ``ctrl_bin_late`` places late divide and elementary results of both formats from 4 cycles before to 6 cycles after the issue of a conversion. ``ctrl_bin_mix`` runs conversions in a random mix of adds, multiplies, divides, elementary operations and flushes.
 

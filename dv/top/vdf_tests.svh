@@ -267,6 +267,7 @@ class vdf_tests;
         if (!found) run_cvt_test(found);
         if (!found) run_elem_test(found);
         if (!found) run_bin_test(found);
+        if (!found) run_bin_traffic_test(found);
         if (!found) core.fail($sformatf("unknown test %0s", name));
       end
     endcase
@@ -1166,5 +1167,6 @@ class vdf_tests;
   `include "vdf_tests_cb.svh"
   `include "vdf_tests_regpress.svh"
   `include "vdf_tests_bin.svh"
+  `include "vdf_tests_bin_traffic.svh"
 
 endclass
