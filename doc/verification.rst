@@ -274,7 +274,7 @@ The trap cause of vdf_round moved into a function of vdf_round_pkg that the bina
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken on commit 1f4f63d in a fresh clone with an empty HOME, with the run pinned to 2 cores of a machine whose other 6 cores were running layouts. The earlier runs on 4 and 8 cores were made before the binary64 conversions and are not repeated here.
+``.ci/run`` calls ``make lint elab test coverage formal formal-sim mutants accuracy`` and prints the time of each target. The times below were taken on commit 3d3409a in a fresh clone with an empty HOME, with the run pinned to 2 cores of an 8-core machine whose other cores were lightly loaded. The earlier runs on 4 and 8 cores were made before the binary64 conversions and are not repeated here.
 
 .. list-table::
    :header-rows: 1
@@ -282,20 +282,20 @@ Continuous integration
    * - Target
      - 2 cores (s)
    * - lint
-     - 16
+     - 14
    * - elab
-     - 18
+     - 15
    * - test
      - 480
    * - coverage
-     - 3
+     - 4
    * - formal
-     - 51
+     - 53
    * - formal-sim
-     - 19
+     - 17
    * - mutants
-     - 928
+     - 886
    * - accuracy
-     - 607
+     - 588
    * - total, with the tool check
-     - 2,122
+     - 2,057

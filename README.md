@@ -23,7 +23,7 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 This tree is release 1.0 of Vilaine-DFPU with correctly rounded conversion between binary64 and decimal64 added, the first item of the later work of the requirements. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `make pnr` has laid out all 22 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner, 12 of them for the binary64 conversions. Each figure under Measured results names the make target that measured it.
 
-Four figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, and `.ci/run` takes 35 minutes on 2 cores against the half hour aimed at. The rest of the later work of the requirements is not built: residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
+Four figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, and `.ci/run` takes 34 minutes on 2 cores against the half hour aimed at. The rest of the later work of the requirements is not built: residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
 ## Features
 
@@ -129,7 +129,7 @@ Pairs of figures are decimal64 and decimal128.
 | RTL branch coverage | 90% | 100% (1,440 of 1,440) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured by `.ci/run` on commit 1f4f63d, whose RTL and tests are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,612 lines and 1,359 branch arms, most of them the generated constant tables).
+Coverage was measured by `.ci/run` on commit 3d3409a, whose RTL and tests are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,612 lines and 1,359 branch arms, most of them the generated constant tables).
 
 ### Formal
 
@@ -163,7 +163,7 @@ The netlists are those of `make synth` on commit abf2832 (see *Synthesis*). The 
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
 | planted bugs caught | every planted bug caught | 5 (P01 to P05) | `make mutants` |
 
-The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit 1f4f63d, whose RTL and tests are those of this tree.
+The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit 3d3409a, whose RTL and tests are those of this tree.
 
 ### Synthesis
 
@@ -250,7 +250,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` took 2,122 s (35.4 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 928 s and `make accuracy` 607 s of it. The run was pinned to 2 cores of a machine whose other cores were running layouts, and an earlier run on the same RTL with fewer binary64 tests took 1,905 s (*Verification*, *Continuous integration*).
+- `.ci/run` took 2,057 s (34.3 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 886 s and `make accuracy` 588 s of it, and those two targets have not been shortened (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
