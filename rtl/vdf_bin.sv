@@ -18,6 +18,9 @@ module vdf_bin
     output pass_t o_pass,
     input  logic  i_pass_valid,
     input  prod_t i_pass_prod,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  i_pass_error,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic o_valid,
     output rnd_t o_rnd

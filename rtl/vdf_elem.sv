@@ -28,7 +28,10 @@ module vdf_elem
     output logic  o_pass_valid,
     output pass_t o_pass,
     input  logic  i_pass_valid,
-    input  prod_t i_pass_prod
+    input  prod_t i_pass_prod,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  i_pass_error
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int WD = ELEM_R_W_DIGITS;

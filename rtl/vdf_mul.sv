@@ -20,6 +20,7 @@ module vdf_mul
     output logic  o_pass_valid,
     output logic  o_bin_pass_valid,
     output prod_t o_pass_prod,
+    output logic  o_pass_error,
 
     output logic o_valid,
     output rnd_t o_rnd
@@ -333,6 +334,7 @@ module vdf_mul
   assign o_pass_valid = pass_valid_r[PASS_DELAY-1];
   assign o_bin_pass_valid = bin_pass_valid_r[PASS_DELAY-1];
   assign o_pass_prod = pass_prod_r[PASS_DELAY-1];
+  assign o_pass_error = 1'b0;
 
 `ifndef SYNTHESIS
   // one array input per cycle

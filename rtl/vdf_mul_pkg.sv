@@ -47,6 +47,12 @@ package vdf_mul_pkg;
     PASS_LOW = 2'd3
   } pass_kind_e;
 
+  // owner of a borrowed pass
+  typedef enum logic {
+    OWNER_ELEM = 1'b0,
+    OWNER_BIN  = 1'b1
+  } pass_owner_e;
+
   // fields beside the array
   typedef struct packed {
     tag_t tag;
@@ -70,6 +76,12 @@ package vdf_mul_pkg;
     align_shift_t shift_lo;
     exp_t exp;
     exp_t pref_exp;
+    pass_owner_e owner;
+    logic check;
+    residue_t prod_residue;
+    residue_t side_residue;
+    align_shift_t check_distance;
+    logic check_error;
   } mul_op_t;
 
 endpackage

@@ -154,6 +154,10 @@ package vdf_pkg;
   typedef logic [BCD_WIDE_DIGITS*4-1:0] bcd_wide_t;
   typedef logic [3:0] digit_t;
 
+  // coefficient residue modulo 9, 0 to 8
+  localparam int RESIDUE_W = 4;
+  typedef logic [RESIDUE_W-1:0] residue_t;
+
   localparam lz_t LZ_ZERO = LZ_W'(DIGITS);
 
   // combination field codes, and the top two bits of the large form
@@ -263,6 +267,7 @@ package vdf_pkg;
   localparam logic [CAUSE_W-1:0] CAUSE_INEXACT = 4'd5;
   localparam logic [CAUSE_W-1:0] CAUSE_DATA = 4'd6;
   localparam logic [CAUSE_W-1:0] CAUSE_ILLEGAL = 4'd7;
+  localparam logic [CAUSE_W-1:0] CAUSE_DATAPATH = 4'd8;
 
   // status register fields
   localparam int SR_FLAGS_LSB = 0;
@@ -368,6 +373,9 @@ package vdf_pkg;
     int_t int_val;
     logic int_unsigned;
     logic packed_high;
+    logic check;
+    residue_t residue;
+    logic check_error;
   } rnd_t;
 
   // borrowed pass product

@@ -1,4 +1,5 @@
 rtl/vdf_pkg.sv
+rtl/vdf_residue_pkg.sv
 rtl/vdf_round_pkg.sv
 rtl/vdf_bin_pkg.sv
 rtl/vdf_unpack_pkg.sv
@@ -14,6 +15,7 @@ rtl/vdf_bid_to_bcd.sv
 rtl/vdf_unpack_lane.sv
 rtl/vdf_unpack_convert.sv
 rtl/vdf_unpack.sv
+rtl/vdf_residue.sv
 rtl/vdf_bcd_add.sv
 rtl/vdf_align.sv
 rtl/vdf_add_special.sv

@@ -153,6 +153,7 @@ module vdf_top
   pass_t                     bin_pass_in;
   logic                      bin_pass_out_valid;
   prod_t                     pass_out;
+  logic                      pass_out_error;
 
   vdf_issue u_issue (
       .i_clk           (i_clk),
@@ -272,6 +273,7 @@ module vdf_top
       .o_pass_valid    (pass_out_valid),
       .o_bin_pass_valid(bin_pass_out_valid),
       .o_pass_prod     (pass_out),
+      .o_pass_error    (pass_out_error),
       .o_valid         (mul_out_valid),
       .o_rnd           (mul_out)
   );
@@ -308,7 +310,8 @@ module vdf_top
       .o_pass_valid  (pass_in_valid),
       .o_pass        (pass_in),
       .i_pass_valid  (pass_out_valid),
-      .i_pass_prod   (pass_out)
+      .i_pass_prod   (pass_out),
+      .i_pass_error  (pass_out_error)
   );
 
   vdf_cvt u_cvt (
@@ -333,6 +336,7 @@ module vdf_top
       .o_pass       (bin_pass_in),
       .i_pass_valid (bin_pass_out_valid),
       .i_pass_prod  (pass_out),
+      .i_pass_error (pass_out_error),
       .o_valid      (bin_out_valid),
       .o_rnd        (bin_out)
   );
