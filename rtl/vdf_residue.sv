@@ -14,7 +14,7 @@ module vdf_residue
 
   // slots past the digit count stay zero
   /* verilator lint_off UNUSEDSIGNAL */
-  residue_t node[LEVELS+1][LEAVES];
+  residue_t node[LEVELS+1][LEAVES]  /* verilator split_var */;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // digit residues

@@ -36,7 +36,8 @@ package vdf_residue_pkg;
 
   function automatic residue_t code4221_digit_residue(digit_t code);
     logic [RESIDUE_W:0] value;
-    value = {code[3], 2'b00} + {2'b00, code[2], 1'b0} + {2'b00, code[1], 1'b0} + {4'b0000, code[0]};
+    value = {2'b00, code[3], 2'b00} + {3'b000, code[2], 1'b0} + {3'b000, code[1], 1'b0} +
+        {4'b0000, code[0]};
     return mod9_fold(value);
   endfunction
 

@@ -129,6 +129,22 @@ module vdf_round
 
   assign nonzero = nz_below[RND_DIGITS] || sticky_in;
 
+  // datapath check of the record
+  residue_t coef_residue;
+  logic     short_sticky;
+  logic     datapath_fail;
+
+  vdf_residue #(
+      .NUM_DIGITS(RND_DIGITS)
+  ) u_residue (
+      .i_digits (i_rnd.coef),
+      .o_residue(coef_residue)
+  );
+
+  assign short_sticky = i_rnd.sticky && lead_count <= precision;
+  assign datapath_fail = i_rnd.check_error ||
+                         (i_rnd.check && (coef_residue != i_rnd.residue || short_sticky));
+
   // exponent choice
   exp_shift_t low_shift;
   exp_shift_t top_shift;
@@ -245,6 +261,7 @@ module vdf_round
     align_nxt.ctl.trap_enables = i_trap_enables;
     align_nxt.ctl.data_exc = i_rnd.data_exc;
     align_nxt.ctl.illegal = i_rnd.illegal;
+    align_nxt.ctl.datapath = datapath_fail;
     align_nxt.int_val = i_rnd.int_val;
     align_nxt.rmode = i_rnd.rmode;
     align_nxt.sign = i_rnd.sign;
@@ -546,6 +563,7 @@ module vdf_round
   logic [CAUSE_W-1:0] cause;
 
   assign cause = trap_cause(
+      align_r.ctl.datapath,
       align_r.ctl.illegal, align_r.ctl.data_exc, flags_out, align_r.ctl.trap_enables, tiny_trap
   );
 

@@ -51,6 +51,7 @@ module vdf_round_bin
     pending_nxt.trap_enables = i_align.ctl.trap_enables;
     pending_nxt.data_exc = i_align.ctl.data_exc;
     pending_nxt.illegal = i_align.ctl.illegal;
+    pending_nxt.datapath = i_align.ctl.datapath;
     pending_nxt.rmode = i_align.rmode;
     pending_nxt.sign = i_align.sign;
     pending_nxt.nan = i_align.nan;
@@ -216,6 +217,7 @@ module vdf_round_bin
 
   assign flags_out = final_r.flags | raised;
   assign cause = trap_cause(
+      final_r.datapath,
       final_r.illegal, final_r.data_exc, flags_out, final_r.trap_enables, finite && tiny
   );
 

@@ -44,10 +44,11 @@ package vdf_round_pkg;
   endfunction
 
   // The underflow trap is taken for a tiny result even when the underflow flag stays clear.
-  function automatic logic [CAUSE_W-1:0] trap_cause(logic illegal, logic data_exc, flags_t flags,
-                                                    flags_t enables, logic tiny);
+  function automatic logic [CAUSE_W-1:0] trap_cause(logic datapath, logic illegal, logic data_exc,
+                                                    flags_t flags, flags_t enables, logic tiny);
     flags_t hits;
     hits = flags & enables;
+    if (datapath) return CAUSE_DATAPATH;
     if (illegal) return CAUSE_ILLEGAL;
     if (data_exc) return CAUSE_DATA;
     if (hits[FLAG_INVALID]) return CAUSE_INVALID;
@@ -78,6 +79,7 @@ package vdf_round_pkg;
     flags_t trap_enables;
     logic data_exc;
     logic illegal;
+    logic datapath;
   } rnd_ctl_t;
 
   // first stage record
@@ -128,6 +130,7 @@ package vdf_round_pkg;
     flags_t trap_enables;
     logic data_exc;
     logic illegal;
+    logic datapath;
     rmode_e rmode;
     logic sign;
     logic nan;

@@ -1,4 +1,5 @@
 rtl/vdf_pkg.sv
+rtl/vdf_residue_pkg.sv
 rtl/vdf_div_pkg.sv
 rtl/vdf_bcd_add.sv
 rtl/vdf_div_select.sv

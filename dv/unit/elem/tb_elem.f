@@ -1,4 +1,6 @@
 rtl/vdf_pkg.sv
+rtl/vdf_residue_pkg.sv
+rtl/vdf_residue.sv
 rtl/vdf_elem_pkg.sv
 rtl/vdf_elem_types_pkg.sv
 rtl/vdf_bcd_add.sv

@@ -1,4 +1,6 @@
 rtl/vdf_pkg.sv
+rtl/vdf_residue_pkg.sv
+rtl/vdf_residue.sv
 rtl/vdf_mul_pkg.sv
 rtl/vdf_bcd_add.sv
 rtl/vdf_mul_csa.sv

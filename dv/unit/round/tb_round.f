@@ -1,4 +1,6 @@
 rtl/vdf_pkg.sv
+rtl/vdf_residue_pkg.sv
+rtl/vdf_residue.sv
 rtl/vdf_round_pkg.sv
 rtl/vdf_dpd_encode.sv
 rtl/vdf_bcd_to_bin.sv

@@ -1,4 +1,5 @@
 rtl/vdf_pkg.sv
+rtl/vdf_residue_pkg.sv
 rtl/vdf_bin_pkg.sv
 rtl/vdf_unpack_pkg.sv
 rtl/vdf_dpd_decode.sv
