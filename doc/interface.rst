@@ -528,10 +528,63 @@ Status register and traps
      - data exception
    * - 7
      - illegal operation
+   * - 8
+     - datapath check
 
-When a result completes, its flags are checked against the trap enables. An illegal operation or a data exception traps whatever the enables. When several causes apply, the first of them in the order 7, 6, 1, 2, 3, 4, 5 is reported. The completion report carries the trap and cause. When a trapping operation is committed, the unit writes neither its destination nor its flags, records its cause and tag in the status register, and raises ``o_trap_valid`` with the tag and cause in the next cycle. The core must then flush with the tag of the trapping operation before it commits anything younger, because younger operations can have read its result.
+When a result completes, its flags are checked against the trap enables. An illegal operation, a data exception or a datapath check traps whatever the enables. When several causes apply, the first of them in the order 8, 7, 6, 1, 2, 3, 4, 5 is reported. The completion report carries the trap and cause. When a trapping operation is committed, the unit writes neither its destination nor its flags, records its cause and tag in the status register, and raises ``o_trap_valid`` with the tag and cause in the next cycle. The core must then flush with the tag of the trapping operation before it commits anything younger, because younger operations can have read its result.
+
+A datapath check (see *Datapath check*) is committed in the same way as every other trap, and the cause field (bits 27:24) then holds 8, which ``include/vdf_regs.h`` names ``VDF_CAUSE_DATAPATH``. Because the trapping operation wrote nothing and the flush removed everything younger, the core can execute the operation again from the same sources. An error that comes back on every execution points to a permanent fault. The integer result on ``o_opc_int`` of an operation that reports cause 8 is undefined.
 
 A status read returns the status register as it is once every older operation has committed. A status write replaces the status register at its commit. No operation issues while a status write is in flight, so every operation sees the architectural rounding direction and trap enables. A C header, ``include/vdf_regs.h``, gives these fields for software.
+
+Datapath check
+--------------
+
+The add pipe and the multiplier check their coefficient arithmetic with residues modulo 9. Every operation that they compute on finite operands is checked before it can commit, and an operation that fails the check reports a trap with cause 8 instead of a wrong result. The elementary functions and the binary64 conversions take part through their borrowed multiplier passes, each of which is checked in the multiplier, and an operation with a failed pass also reports cause 8. No fault-free operation raises the cause. The check changes no latency, throughput, result, flag or port.
+
+Each operation carries a predicted residue through its pipe, formed from the residues of its input coefficients and from the digits that the datapath drops into sticky, and the rounding unit compares it with the residue of the coefficient that it receives. A residue cannot see a wrong shift of one addend against the other, so the alignment amounts are computed a second time from the exponents and the two copies are compared.
+
+.. list-table:: Coverage of the datapath check
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Part
+     - Checked
+   * - coefficient path of the add pipe: alignment, addition and subtraction, the subtraction of compare, minimum and maximum, and the operand path of copy, negate, abs, quantize, rescale and round to integral
+     - yes
+   * - coefficient path of the multiplier: operand registers, multiples, multiplier digits, carry-save tree and final adders
+     - yes
+   * - FMA addend and its alignment, both passes of a decimal128 multiply
+     - yes
+   * - every borrowed pass of the elementary functions and of the binary64 conversions
+     - yes
+   * - alignment amounts of the add pipe and of the FMA addend
+     - yes, by a second computation
+   * - holding line, and the record up to the residue compare in the rounding unit (vdf_round)
+     - yes
+   * - exponents other than the alignment amounts
+     - no
+   * - operations with a NaN or infinite operand, status reads and writes
+     - no
+   * - control logic of every unit
+     - no
+   * - unpack decoders
+     - no
+   * - divider (vdf_div), and the datapaths of the elementary unit (vdf_elem), the conversion unit (vdf_cvt) and the binary64 conversion unit (vdf_bin)
+     - no
+   * - rounding increment and encoders of vdf_round
+     - no
+   * - completion buffer and register file
+     - no
+
+An error that is a multiple of 9 leaves the residue unchanged and is not detected. An example is a wrong multiple selected by a fault in the selection logic when the operand's residue is 0.
+
+The testbench can rely on the following:
+
+* A run without injected faults never reports cause 8.
+* A single bit flipped in a data register of the checked path, in a cycle in which an operation holds that register, is either masked, so that the right result commits, or reported as cause 8 at that operation's commit. The data registers are those that hold BCD or BCD-4221 digits, the multiples and multiplier digits included.
+
+Flips of residue, alignment-amount, selection and control registers carry no such guarantee. The RTL has no port, parameter or macro for fault injection. A testbench flips bits by hierarchical reference, and every checked register is a named register (``*_r``) that holds its operation's data for at least one cycle, with a valid bit and a tag beside it.
 
 Completion
 ----------
