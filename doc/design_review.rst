@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second pass through the architecture added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so were the booking of elementary passes and results, the lookup of LSQ producers by older-load sets, and the plan of the binary64 conversions. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
+The architecture was reviewed before design work against the requirements alone, by working concrete cases through it. A second pass through the architecture added three cases. The rework of vdf_elem, vdf_unpack and the issue-queue entry was reviewed in the same way against the requirements, the architecture and the changed manuals, and so were the booking of elementary passes and results, the lookup of LSQ producers by older-load sets, the plan of the binary64 conversions and the architecture of residue checking. Each row gives the failing case, its severity, the change made, and the test or run that covers it. Test names refer to ``dv/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -151,3 +151,25 @@ The architecture was reviewed before design work against the requirements alone,
      - high
      - As for the subnormal case, the leading one of the converted N sets the exponent and the rounding position.
      - ``top_bin_length`` (every coefficient length and the normal and subnormal boundary) and ``unit_round``
+   * - An inexact effective subtraction always raises a false datapath check. In decimal64 1234567890123456 - 0.001 the subtrahend goes wholly into sticky, and with sticky set the adder, like the FMA path of vdf_mul, leaves out the +1 of the ten's complement, so the record is 123456789012345599 with residue 2. A prediction of r(a) - r(b) plus the dropped digits gives 3. Ordinary data then traps with cause 8, and because the error repeats on every execution, the core's retry never ends.
+     - high
+     - The prediction follows the arithmetic that the datapath does, including the carry-in that it leaves out when sticky is set. A false alarm counts as much as a missed error.
+     - ``top_residue_subtract``, and every top-level test and ``make accuracy``, which fail on cause 8 without an injected fault
+   * - A flip in a vdf_mul register that holds one operand's data after its residue was taken changes the result by a multiple of the other operand's data, and that change is 0 modulo 9 for about one product in nine. In decimal64 3 x 6, bit 3 of the multiplier digit 6 flips to give 14, which selects no multiple, so the product is 0. r(0) = 0 and r(3) r(6) = 18 is 0 modulo 9, so the wrong result commits. The multiplier digits, the stored multiples and the decimal128 hold registers are all of this kind.
+     - high
+     - These registers are checked on their own where they are used, by parity per digit or by their residue against that of their source, and a BCD digit above 9 in a checked register is an error.
+     - the fault campaign tests ``top_fault_mul`` and ``top_fault_pass`` (every bit of the multiplier digits, the stored multiples and the decimal128 hold registers, with operands that are multiples of 9), and ``top_fault_directed``
+   * - A carry that the datapath drops as impossible can cancel a flip. Decimal128 (10^34 - 1) squared has nines in digits 35 to 67. A flip of a weight-1 bit in the high sum register adds 10^35 and overflows the high adder, whose carry is discarded, so the error is 10^35 - 10^68, which is 0 modulo 9. The product comes out as 8 x 10^34 + 1, about 10^33 times too small, and passes the check.
+     - medium
+     - Every carry or digit that the checked path drops because fault-free operation cannot produce it is an error. These are the top carry of the high adder, the top bit of a carry-save sum, and the digits cut at the first-pass merge and at the 51-digit pass product.
+     - ``top_fault_mul`` with all-nines coefficients in both formats, and ``top_fault_directed``
+   * - A flip inside the comparison of minimum and maximum picks the wrong operand silently. In decimal64 max(5, 3), a flip of bit 2 of the lowest digit of the difference register turns 5 into 1, the carry-out disappears and the record takes 3. The prediction, the residue of the selected operand, follows the same wrong choice.
+     - medium
+     - The subtraction of compare, minimum and maximum is checked as a subtraction before its sign is used.
+     - ``top_fault_add`` over minimum, maximum and compare, and ``top_fault_directed``
+   * - A wrong reduction shift is silent, because it moves the coefficient and the exponent together. Decimal64 3333333333333333 x 1500000000000000 is 4999999999999999500000000000000. A flip in the leading-digit register of the FMA reduction (31 becoming 63) keeps 4999 with sticky at exponent +27, and the prediction less the dropped digits matches r(4999). The result 4999E+27 commits instead of 5000000000000000E+15.
+     - medium
+     - vdf_round flags a checked record whose sticky bit is set but whose coefficient has fewer than p+1 digits.
+     - ``top_fault_mul`` over the reduction registers, and ``top_fault_directed``
+
+The review of residue checking also found that the fault campaign had neither a size nor a time limit, while CI is aimed at half an hour. The campaign in CI flips every checked register bit at least once, on fixed seeds and with operands drawn for the weak cases above, and must finish within 3 minutes on 2 cores.
