@@ -1,5 +1,6 @@
 module vdf_add
   import vdf_pkg::*;
+  import vdf_residue_pkg::*;
 (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -47,6 +48,24 @@ module vdf_add
   assign dist_sat = (dist_full > (EXP_W + 1)'(DIST_MAX)) ? DIST_W'(DIST_MAX) :
       dist_full[DIST_W-1:0];
 
+  // operand residues
+  residue_t a_residue;
+  residue_t b_residue;
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_a_residue (
+      .i_digits (a.coef),
+      .o_residue(a_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_b_residue (
+      .i_digits (b.coef),
+      .o_residue(b_residue)
+  );
+
   // stage 1 registers
   logic s1_valid_r;
   ctl_t s1_ctl_r;
@@ -66,6 +85,8 @@ module vdf_add
   logic s1_unordered_r;
   coef_t s1_hi_coef_r;
   coef_t s1_lo_coef_r;
+  residue_t s1_hi_residue_r;
+  residue_t s1_lo_residue_r;
   exp_t s1_hi_exp_r;
   exp_t s1_lo_exp_r;
   logic [LZ_W-1:0] s1_hi_lz_r;
@@ -95,6 +116,8 @@ module vdf_add
   logic s1_unordered_nxt;
   coef_t s1_hi_coef_nxt;
   coef_t s1_lo_coef_nxt;
+  residue_t s1_hi_residue_nxt;
+  residue_t s1_lo_residue_nxt;
   exp_t s1_hi_exp_nxt;
   exp_t s1_lo_exp_nxt;
   logic [LZ_W-1:0] s1_hi_lz_nxt;
@@ -150,6 +173,8 @@ module vdf_add
     if (s1_arith_nxt || s1_cmp_mode_nxt) begin
       s1_hi_coef_nxt = a_is_hi ? a.coef : b.coef;
       s1_lo_coef_nxt = a_is_hi ? b.coef : a.coef;
+      s1_hi_residue_nxt = a_is_hi ? a_residue : b_residue;
+      s1_lo_residue_nxt = a_is_hi ? b_residue : a_residue;
       s1_hi_exp_nxt = a_is_hi ? a.exp : b.exp;
       s1_lo_exp_nxt = a_is_hi ? b.exp : a.exp;
       s1_hi_lz_nxt = a_is_hi ? a_lz : b_lz;
@@ -160,6 +185,8 @@ module vdf_add
     end else begin
       s1_hi_coef_nxt = pass_zero ? '0 : (pass_from_b ? b.coef : a.coef);
       s1_lo_coef_nxt = '0;
+      s1_hi_residue_nxt = pass_zero ? '0 : (pass_from_b ? b_residue : a_residue);
+      s1_lo_residue_nxt = '0;
       s1_hi_exp_nxt = pass_from_b ? b.exp : a.exp;
       s1_lo_exp_nxt = s1_hi_exp_nxt;
       s1_hi_lz_nxt = pass_zero ? LZ_ZERO : (pass_from_b ? b_lz : a_lz);
@@ -193,6 +220,8 @@ module vdf_add
     s1_unordered_r <= s1_unordered_nxt;
     s1_hi_coef_r <= s1_hi_coef_nxt;
     s1_lo_coef_r <= s1_lo_coef_nxt;
+    s1_hi_residue_r <= s1_hi_residue_nxt;
+    s1_lo_residue_r <= s1_lo_residue_nxt;
     s1_hi_exp_r <= s1_hi_exp_nxt;
     s1_lo_exp_r <= s1_lo_exp_nxt;
     s1_hi_lz_r <= s1_hi_lz_nxt;
@@ -211,26 +240,52 @@ module vdf_add
   // operand alignment
   logic hi_zero;
   logic [SHIFT_W-1:0] shift_hi;
+  logic [DIST_W-1:0] shift_lo;
   logic [SUM_W-1:0] hi_shifted;
   logic [SUM_W-1:0] lo_shifted;
   logic lo_sticky;
+  residue_t dropped_residue;
+  logic hi_cut;
 
   vdf_align #(
       .SHIFT_W(SHIFT_W),
       .DIST_W (DIST_W)
   ) u_align (
-      .i_d128      (s1_ctl_r.d128),
-      .i_eff_sub   (s1_eff_sub_r),
-      .i_hi_coef   (s1_hi_coef_r),
-      .i_lo_coef   (s1_lo_coef_r),
-      .i_hi_lz     (s1_hi_lz_r),
-      .i_dist      (s1_dist_r),
-      .o_hi_shifted(hi_shifted),
-      .o_lo_shifted(lo_shifted),
-      .o_sticky    (lo_sticky),
-      .o_shift_hi  (shift_hi),
-      .o_hi_zero   (hi_zero)
+      .i_d128           (s1_ctl_r.d128),
+      .i_eff_sub        (s1_eff_sub_r),
+      .i_hi_coef        (s1_hi_coef_r),
+      .i_lo_coef        (s1_lo_coef_r),
+      .i_hi_lz          (s1_hi_lz_r),
+      .i_dist           (s1_dist_r),
+      .o_hi_shifted     (hi_shifted),
+      .o_lo_shifted     (lo_shifted),
+      .o_sticky         (lo_sticky),
+      .o_shift_hi       (shift_hi),
+      .o_shift_lo       (shift_lo),
+      .o_hi_zero        (hi_zero),
+      .o_dropped_residue(dropped_residue),
+      .o_hi_cut         (hi_cut)
   );
+
+  // Second alignment amount from the exponent registers. A zero hi is not shifted at all, and both
+  // copies saturate at the same distance, so only a fault makes them differ.
+  logic [EXP_W:0] exp_gap;
+  logic hi_coef_zero;
+  logic [DIST_W:0] expected_shift;
+  logic [DIST_W:0] applied_shift;
+  logic align_error;
+
+  assign exp_gap = {s1_hi_exp_r[EXP_W-1], s1_hi_exp_r} - {s1_lo_exp_r[EXP_W-1], s1_lo_exp_r};
+  assign hi_coef_zero = s1_hi_coef_r == '0;
+  assign applied_shift = (DIST_W + 1)'(shift_hi) + (DIST_W + 1)'(shift_lo);
+
+  always_comb begin
+    if (hi_coef_zero) expected_shift = '0;
+    else if (exp_gap > (EXP_W + 1)'(DIST_MAX)) expected_shift = (DIST_W + 1)'(DIST_MAX);
+    else expected_shift = exp_gap[DIST_W:0];
+  end
+
+  assign align_error = applied_shift != expected_shift || (!hi_coef_zero && exp_gap[EXP_W]);
 
   // stage 2 registers
   logic s2_valid_r;
@@ -254,6 +309,10 @@ module vdf_add
   logic s2_carry_in_r;
   logic s2_sticky_r;
   coef_t s2_lo_coef_r;
+  residue_t s2_hi_residue_r;
+  residue_t s2_lo_residue_r;
+  residue_t s2_dropped_residue_r;
+  logic s2_check_error_r;
   exp_t s2_hi_exp_r;
   exp_t s2_hi_shifted_exp_r;
   exp_t s2_lo_exp_r;
@@ -298,6 +357,10 @@ module vdf_add
     s2_carry_in_r <= s1_eff_sub_r && !lo_sticky;
     s2_sticky_r <= lo_sticky;
     s2_lo_coef_r <= s1_lo_coef_r;
+    s2_hi_residue_r <= s1_hi_residue_r;
+    s2_lo_residue_r <= s1_lo_residue_r;
+    s2_dropped_residue_r <= dropped_residue;
+    s2_check_error_r <= align_error || hi_cut;
     s2_hi_exp_r <= s1_hi_exp_r;
     s2_hi_shifted_exp_r <= hi_shifted_exp;
     s2_lo_exp_r <= s1_lo_exp_r;
@@ -375,6 +438,7 @@ module vdf_add
   logic s3_keep_r;
   exp_t s3_pref_r;
   logic [SUM_W-1:0] s3_sum_r;
+  logic [SUM_W-1:0] s3_adder_sum_r;
   logic s3_carry_r;
   logic s3_sticky_r;
   exp_t s3_exp_r;
@@ -382,10 +446,32 @@ module vdf_add
   logic s3_hi_sign_r;
   logic s3_lo_sign_r;
   logic [CMP_W-1:0] s3_cmp_r;
+  residue_t s3_hi_residue_r;
+  residue_t s3_lo_residue_r;
+  residue_t s3_adder_residue_r;
+  logic s3_check_error_r;
 
   logic minmax_select;
 
   assign minmax_select = s2_cmp_mode_r && !s2_is_cmp_r;
+
+  // residues of the kept lo digits and of the adder output with its carry
+  residue_t kept_residue;
+  residue_t adder_residue_nxt;
+  logic sticky_error;
+
+  assign kept_residue = mod9_sub(s2_lo_residue_r, s2_dropped_residue_r);
+
+  always_comb begin
+    if (s2_eff_sub_r) begin
+      adder_residue_nxt =
+          mod9_add(mod9_sub(s2_hi_residue_r, kept_residue), residue_t'(!s2_sticky_r));
+    end else begin
+      adder_residue_nxt = mod9_add(s2_hi_residue_r, kept_residue);
+    end
+  end
+
+  assign sticky_error = !s2_sticky_r && s2_dropped_residue_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s3_valid_r <= 1'b0;
@@ -407,6 +493,11 @@ module vdf_add
     s3_hi_sign_r <= s2_hi_sign_r;
     s3_lo_sign_r <= s2_lo_sign_r;
     s3_cmp_r <= cmp_bits;
+    s3_adder_sum_r <= raw_sum;
+    s3_adder_residue_r <= adder_residue_nxt;
+    s3_check_error_r <= s2_check_error_r || sticky_error;
+    s3_hi_residue_r <= minmax_select && !pick_hi ? s2_lo_residue_r : s2_hi_residue_r;
+    s3_lo_residue_r <= minmax_select ? '0 : kept_residue;
     if (minmax_select) begin
       s3_known_r <= pick_a ? s2_a_inf_r : s2_b_inf_r;
       s3_cls_r   <= CLS_INF;
@@ -426,9 +517,9 @@ module vdf_add
 
   // sign fix
   logic [SUM_W-1:0] negated_sum;
-  // the complement of a nonzero sum never carries out
-  /* verilator lint_off UNUSEDSIGNAL */
   logic negated_carry;
+  // only the carry of the negation is checked
+  /* verilator lint_off UNUSEDSIGNAL */
   logic negated_all_nine;
   /* verilator lint_on UNUSEDSIGNAL */
   logic negative;
@@ -449,6 +540,45 @@ module vdf_add
   assign negative  = s3_arith_r && s3_eff_sub_r && !s3_carry_r;
   assign sum_zero  = s3_sum_r == '0 && !s3_sticky_r;
   assign magnitude = negative ? negated_sum : s3_sum_r;
+
+  // predicted residue of the magnitude
+  residue_t predicted_residue;
+
+  always_comb begin
+    if (negative) predicted_residue = mod9_sub(s3_lo_residue_r, s3_hi_residue_r);
+    else if (s3_arith_r && s3_eff_sub_r)
+      predicted_residue = mod9_sub(
+        mod9_sub(s3_hi_residue_r, s3_lo_residue_r), residue_t'(s3_sticky_r)
+      );
+    else predicted_residue = mod9_add(s3_hi_residue_r, s3_lo_residue_r);
+  end
+
+  // The adder output is checked for every operation, so that the subtraction of compare,
+  // minimum and maximum is checked before its sign picks the result.
+  residue_t adder_residue;
+  logic adder_error;
+
+  vdf_residue #(
+      .NUM_DIGITS(SUM_DIGITS)
+  ) u_adder_residue (
+      .i_digits (s3_adder_sum_r),
+      .o_residue(adder_residue)
+  );
+
+  assign adder_error = mod9_add(adder_residue, residue_t'(s3_carry_r)) != s3_adder_residue_r;
+
+  // Carries and signs that fault-free operation cannot produce. An effective addition never
+  // carries out of the window, a negated sum is never zero and never inexact, and the effective
+  // operation of an add always follows the operand signs.
+  logic carry_error;
+  logic negate_error;
+  logic sign_error;
+  logic check_error;
+
+  assign carry_error = !s3_eff_sub_r && s3_carry_r;
+  assign negate_error = negative && (negated_carry || s3_sticky_r);
+  assign sign_error = s3_arith_r && s3_eff_sub_r != (s3_hi_sign_r != s3_lo_sign_r);
+  assign check_error = s3_check_error_r || adder_error || carry_error || negate_error || sign_error;
 
   // result record
   rnd_t result;
@@ -473,6 +603,8 @@ module vdf_add
         result.pref_exp = s3_pref_r;
         result.fixed_exp = s3_fixed_r;
         result.quiet_inexact = s3_quiet_r;
+        result.check = 1'b1;
+        result.residue = predicted_residue;
         if (!s3_arith_r) result.sign = s3_sign_r;
         else if (sum_zero) result.sign = s3_eff_sub_r ? s3_ctl_r.rmode == RM_DOWN : s3_hi_sign_r;
         else result.sign = negative ? s3_lo_sign_r : s3_hi_sign_r;
@@ -482,6 +614,8 @@ module vdf_add
     end else if (s3_kind_r == KIND_STATUS) begin
       result.int_val = s3_ctl_r.imm;
     end
+
+    result.check_error = check_error && (s3_kind_r == KIND_DEC || s3_is_cmp_r);
   end
 
   // decimal128 takes one more cycle
@@ -544,6 +678,15 @@ module vdf_add
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && negative |-> !s3_sticky_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+
+  // only finite and zero results carry a prediction
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && result.check |->
+      s3_kind_r == KIND_DEC && !s3_known_r && result.cls inside {CLS_ZERO, CLS_FINITE});
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_rnd.check, o_rnd.residue, o_rnd.check_error}
+  ));
 
   // a record holds at most p+2 digits, and at least p+1 when sticky is set
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
