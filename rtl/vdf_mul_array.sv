@@ -20,6 +20,7 @@ module vdf_mul_array
   localparam int NUM_TERMS = 2 * NUM_SUBTREES + 2;
   localparam int ADD_DIGITS = WIDE_DIGITS / 2;
   localparam int ADD_W = ADD_DIGITS * 4;
+  localparam int MERGE_W = MERGE_DIGITS * 4;
 
   function automatic logic [3:0] to_4221(logic [3:0] digit);
     case (digit)
@@ -69,13 +70,33 @@ module vdf_mul_array
     end
   end
 
+  // parity per digit
+  multiple_parity_t once_parity;
+  multiple_parity_t twice_parity;
+  multiple_parity_t quad_parity;
+  multiple_parity_t five_parity;
+
+  always_comb begin
+    for (int i = 0; i < MULTIPLE_DIGITS; i++) begin
+      once_parity[i]  = ^once_nxt[4*i+:4];
+      twice_parity[i] = ^twice_nxt[4*i+:4];
+      quad_parity[i]  = ^quad_nxt[4*i+:4];
+      five_parity[i]  = ^five_nxt[4*i+:4];
+    end
+  end
+
   // multiples registered in sub-trees
   logic                                           multiples_valid_r;
   pass_kind_e                                     multiples_kind_r;
   mul_op_t                                        multiples_op_r;
   logic       [NUM_SUBTREES*SUBTREE_DIGITS*4-1:0] multiplier;
+  logic       [  NUM_SUBTREES*SUBTREE_DIGITS-1:0] multiplier_parity;
 
   assign multiplier = (NUM_SUBTREES * SUBTREE_DIGITS * 4)'(i_b);
+
+  for (genvar j = 0; j < NUM_SUBTREES * SUBTREE_DIGITS; j++) begin : g_multiplier_parity
+    assign multiplier_parity[j] = ^multiplier[4*j+:4];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) multiples_valid_r <= 1'b0;
@@ -90,17 +111,24 @@ module vdf_mul_array
   // sub-trees of six digits
   subtree_wide_t subtree_sum[NUM_SUBTREES];
   subtree_wide_t subtree_double[NUM_SUBTREES];
+  logic [NUM_SUBTREES-1:0] subtree_error;
 
   for (genvar s = 0; s < NUM_SUBTREES; s++) begin : g_subtree
     vdf_mul_subtree u_subtree (
-        .i_clk       (i_clk),
-        .i_once      (once_nxt),
-        .i_twice     (twice_nxt),
-        .i_quad      (quad_nxt),
-        .i_five      (five_nxt),
-        .i_multiplier(multiplier[s*SUBTREE_DIGITS*4+:SUBTREE_DIGITS*4]),
-        .o_sum       (subtree_sum[s]),
-        .o_double    (subtree_double[s])
+        .i_clk              (i_clk),
+        .i_once             (once_nxt),
+        .i_twice            (twice_nxt),
+        .i_quad             (quad_nxt),
+        .i_five             (five_nxt),
+        .i_once_parity      (once_parity),
+        .i_twice_parity     (twice_parity),
+        .i_quad_parity      (quad_parity),
+        .i_five_parity      (five_parity),
+        .i_multiplier       (multiplier[s*SUBTREE_DIGITS*4+:SUBTREE_DIGITS*4]),
+        .i_multiplier_parity(multiplier_parity[s*SUBTREE_DIGITS+:SUBTREE_DIGITS]),
+        .o_sum              (subtree_sum[s]),
+        .o_double           (subtree_double[s]),
+        .o_error            (subtree_error[s])
     );
   end
 
@@ -109,6 +137,7 @@ module vdf_mul_array
   mul_op_t       tree_op_r;
   subtree_wide_t tree_sum_r   [NUM_SUBTREES];
   subtree_wide_t tree_double_r[NUM_SUBTREES];
+  logic          tree_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tree_valid_r <= 1'b0;
@@ -121,15 +150,17 @@ module vdf_mul_array
     tree_op_r     <= multiples_op_r;
     tree_sum_r    <= subtree_sum;
     tree_double_r <= subtree_double;
+    tree_error_r  <= multiples_valid_r && (|subtree_error);
   end
 
-  // the high pass product is below 10^51, so the merge keeps no digit above 51
-  logic [MERGE_DIGITS*4-1:0] merge_sum_r;
-  logic [MERGE_DIGITS*4-1:0] merge_double_r;
+  logic [MERGE_W-1:0] merge_sum_r;
+  logic [MERGE_W-1:0] merge_double_r;
+  logic merge_error_r;
   logic [NUM_TERMS-1:0][WIDE_W-1:0] terms;
   logic merge;
   wide_t product_sum;
   wide_t product_double;
+  logic tree_overflow;
 
   assign merge = tree_kind_r == PASS_LOW;
 
@@ -146,14 +177,24 @@ module vdf_mul_array
       .NUM_IN    (NUM_TERMS),
       .NUM_DIGITS(WIDE_DIGITS)
   ) u_tree (
-      .i_terms (terms),
-      .o_sum   (product_sum),
-      .o_double(product_double)
+      .i_terms   (terms),
+      .o_sum     (product_sum),
+      .o_double  (product_double),
+      .o_overflow(tree_overflow)
   );
 
+  // The high pass product is below 10^51, so its vectors have no digit above the merge. A digit there
+  // is an error that goes with the merged vectors to the low pass.
+  logic merge_cut;
+  logic tree_error;
+
+  assign merge_cut  = (|product_sum[WIDE_W-1:MERGE_W]) || (|product_double[WIDE_W-1:MERGE_W]);
+  assign tree_error = tree_error_r || tree_overflow;
+
   always_ff @(posedge i_clk) begin
-    merge_sum_r    <= product_sum[MERGE_DIGITS*4-1:0];
-    merge_double_r <= product_double[MERGE_DIGITS*4-1:0];
+    merge_sum_r    <= product_sum[MERGE_W-1:0];
+    merge_double_r <= product_double[MERGE_W-1:0];
+    merge_error_r  <= tree_valid_r && tree_kind_r == PASS_HIGH && (tree_error || merge_cut);
   end
 
   // back to BCD, low half
@@ -189,6 +230,7 @@ module vdf_mul_array
   logic                   add_carry_r;
   logic       [ADD_W-1:0] add_sum_high_r;
   logic       [ADD_W-1:0] add_double_high_r;
+  logic                   add_error_r;
 
   // The high pass stops here. Its vectors stay in the tree registers for the low pass to merge.
   always_ff @(posedge i_clk) begin
@@ -206,6 +248,7 @@ module vdf_mul_array
     add_carry_r       <= low_carry;
     add_sum_high_r    <= sum_bcd[WIDE_W-1:ADD_W];
     add_double_high_r <= double_bcd[WIDE_W-1:ADD_W];
+    add_error_r       <= tree_error || (merge && merge_error_r);
   end
 
   // high half
@@ -231,6 +274,7 @@ module vdf_mul_array
   pass_kind_e prod_kind_r;
   mul_op_t    prod_op_r;
   wide_t      prod_r;
+  logic       prod_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) prod_valid_r <= 1'b0;
@@ -238,14 +282,36 @@ module vdf_mul_array
   end
 
   always_ff @(posedge i_clk) begin
-    prod_kind_r <= add_kind_r;
-    prod_op_r   <= add_op_r;
-    prod_r      <= {high_sum, add_low_r};
+    prod_kind_r  <= add_kind_r;
+    prod_op_r    <= add_op_r;
+    prod_r       <= {high_sum, add_low_r};
+    // the product is below 10^68, so the carry out of the high half is an error
+    prod_error_r <= add_error_r || high_carry;
+  end
+
+  // product residue and verdict
+  residue_t prod_residue;
+  logic     borrowed_cut;
+  logic     prod_wrong;
+
+  vdf_residue #(
+      .NUM_DIGITS(WIDE_DIGITS),
+      .CODE_4221 (1'b0)
+  ) u_prod_residue (
+      .i_digits (prod_r),
+      .o_residue(prod_residue)
+  );
+
+  assign borrowed_cut = prod_kind_r == PASS_BORROWED && (|prod_r[WIDE_W-1:PROD_DIGITS*4]);
+  assign prod_wrong   = prod_residue != prod_op_r.prod_residue;
+
+  always_comb begin
+    o_op = prod_op_r;
+    o_op.check_error = prod_op_r.check_error || prod_error_r || prod_wrong || borrowed_cut;
   end
 
   assign o_valid = prod_valid_r;
   assign o_kind  = prod_kind_r;
-  assign o_op    = prod_op_r;
   assign o_prod  = prod_r;
 
 `ifndef SYNTHESIS
@@ -257,8 +323,12 @@ module vdf_mul_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_kind == PASS_LOW |-> multiples_valid_r && multiples_kind_r == PASS_HIGH);
 
-  // product fits in 68 digits
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) add_valid_r |-> !high_carry);
+  // the high pass leaves no product, its verdict goes with the low pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) add_valid_r |-> add_kind_r != PASS_HIGH);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      o_op.check_error
+  ));
 `endif
 
 endmodule

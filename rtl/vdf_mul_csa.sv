@@ -5,7 +5,8 @@ module vdf_mul_csa #(
     input  logic [4*NUM_DIGITS-1:0] i_y,
     input  logic [4*NUM_DIGITS-1:0] i_z,
     output logic [4*NUM_DIGITS-1:0] o_sum,
-    output logic [4*NUM_DIGITS-1:0] o_double
+    output logic [4*NUM_DIGITS-1:0] o_double,
+    output logic                    o_overflow
 );
 
   // 4221 to 5211 recoding
@@ -27,11 +28,7 @@ module vdf_mul_csa #(
   endfunction
 
   logic [4*NUM_DIGITS-1:0] carry;
-  // the weight-5 bit of the top digit is the carry out, which is dropped because every vector of
-  // the tree stays below the final product
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [4*NUM_DIGITS-1:0] recoded;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // bitwise full adders
   assign o_sum = i_x ^ i_y ^ i_z;
@@ -46,5 +43,9 @@ module vdf_mul_csa #(
       assign o_double[4*i+:4] = {recoded[4*i+:3], recoded[4*i-1]};
     end
   end
+
+  // Every vector of the tree stays below the final product, so the weight-5 bit of the top digit is
+  // never set in fault-free operation. It leaves as an error instead of being dropped.
+  assign o_overflow = recoded[4*NUM_DIGITS-1];
 
 endmodule

@@ -28,6 +28,8 @@ package vdf_mul_pkg;
   typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [SUBTREE_DIGITS*4-1:0] subtree_b_t;
   typedef logic [SUBTREE_WIDE_W-1:0] subtree_wide_t;
+  typedef logic [MULTIPLE_DIGITS-1:0] multiple_parity_t;
+  typedef logic [SUBTREE_DIGITS-1:0] subtree_b_parity_t;
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic [ALIGN_SHIFT_W-1:0] align_shift_t;
 

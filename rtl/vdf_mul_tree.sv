@@ -4,7 +4,8 @@ module vdf_mul_tree #(
 ) (
     input  logic [      NUM_IN-1:0][4*NUM_DIGITS-1:0] i_terms,
     output logic [4*NUM_DIGITS-1:0]                   o_sum,
-    output logic [4*NUM_DIGITS-1:0]                   o_double
+    output logic [4*NUM_DIGITS-1:0]                   o_double,
+    output logic                                      o_overflow
 );
 
   function automatic int count_after(int levels);
@@ -33,6 +34,8 @@ module vdf_mul_tree #(
   logic [NUM_IN-1:0][4*NUM_DIGITS-1:0] terms[LEVELS+1];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [NUM_IN-1:0] overflow[LEVELS];
+
   assign terms[0] = i_terms;
 
   // 3:2 levels
@@ -45,12 +48,17 @@ module vdf_mul_tree #(
       vdf_mul_csa #(
           .NUM_DIGITS(NUM_DIGITS)
       ) u_csa (
-          .i_x     (terms[l][3*g]),
-          .i_y     (terms[l][3*g+1]),
-          .i_z     (terms[l][3*g+2]),
-          .o_sum   (terms[l+1][2*g]),
-          .o_double(terms[l+1][2*g+1])
+          .i_x       (terms[l][3*g]),
+          .i_y       (terms[l][3*g+1]),
+          .i_z       (terms[l][3*g+2]),
+          .o_sum     (terms[l+1][2*g]),
+          .o_double  (terms[l+1][2*g+1]),
+          .o_overflow(overflow[l][g])
       );
+    end
+
+    for (genvar g = GROUPS; g < NUM_IN; g++) begin : g_no_csa
+      assign overflow[l][g] = 1'b0;
     end
 
     for (genvar r = 0; r < COUNT - 3 * GROUPS; r++) begin : g_carry_over
@@ -64,5 +72,11 @@ module vdf_mul_tree #(
 
   assign o_sum = terms[LEVELS][0];
   assign o_double = terms[LEVELS][1];
+
+  // carry out of any level
+  always_comb begin
+    o_overflow = 1'b0;
+    for (int l = 0; l < LEVELS; l++) o_overflow = o_overflow || (|overflow[l]);
+  end
 
 endmodule
