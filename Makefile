@@ -38,13 +38,13 @@ VCOMPILE = $(MAKE) $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC)) -C $(B
 
 # The tests of these testbenches run for a few seconds in all, so they are compiled without optimization,
 # which saves more compile time than their runs lose.
-$(BUILD)/ctrl/tb_ctrl $(BUILD)/mul/Vtb_mul $(BUILD)/round/Vtb_round $(BUILD)/bin/Vtb_bin: TB_OPT = -O0
+$(BUILD)/ctrl/tb_ctrl $(BUILD)/mul/Vtb_mul $(BUILD)/round/Vtb_round $(BUILD)/bin/Vtb_bin $(BUILD)/residue/Vtb_residue: TB_OPT = -O0
 
 MODEL_C := $(wildcard dv/model/*.c)
 TOP_TB_F := dv/top/vdf_tb.f
 CTRL_TB_F := dv/ctrl/tb_ctrl.f
 
-.PHONY: top-tb unpack-tb round-tb mul-tb div-tb elem-tb bin-tb ctrl-tb accuracy
+.PHONY: top-tb unpack-tb round-tb mul-tb div-tb elem-tb bin-tb residue-tb ctrl-tb accuracy
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_GROUPS := AO_RVT_%_nldm_211120.lib.gz INVBUF_RVT_%_nldm_220122.lib.gz OA_RVT_%_nldm_211120.lib.gz \
@@ -250,7 +250,7 @@ $(BUILD)/round/Vtb_round: $(RTL) dv/unit/round/tb_round.sv dv/unit/round/tb_roun
 	$(VSIM) --top-module tb_round -Mdir $(BUILD)/round -f dv/unit/round/tb_round.f >$(BUILD)/round-tb.log
 	$(call VCOMPILE,round,Vtb_round)
 
-# unit testbenches of the multiplier, divider, elementary unit and binary64 conversion pipe
+# unit testbenches of the multiplier, divider, elementary unit, binary64 conversion pipe and residue tree
 define unit_tb
 $(1)-tb: $$(BUILD)/$(1)/Vtb_$(1) $$(BUILD)/$(1)/vectors.txt
 $$(BUILD)/$(1)/vectors.txt: dv/unit/$(1)/gen_$(1)_vectors.py | $$(BUILD)
@@ -261,7 +261,7 @@ $$(BUILD)/$(1)/Vtb_$(1): $$(RTL) $$(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.cp
 	$$(call VCOMPILE,$(1),Vtb_$(1))
 endef
 $(eval $(call unit_tb,mul,$(call COVER_EXIT,tb_mul_exit)))
-$(foreach unit,div elem bin,$(eval $(call unit_tb,$(unit))))
+$(foreach unit,div elem bin residue,$(eval $(call unit_tb,$(unit))))
 $(BUILD)/bin/vectors.txt: dv/tests/cases/bin_worst.txt
 
 # The accuracy run has its own build of the top-level testbench without line coverage, which
