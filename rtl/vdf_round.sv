@@ -130,20 +130,37 @@ module vdf_round
   assign nonzero = nz_below[RND_DIGITS] || sticky_in;
 
   // datapath check of the record
-  residue_t coef_residue;
-  logic     short_sticky;
-  logic     datapath_fail;
+  // A residue tree over all 36 digits would fill the first stage, so the residues of the two
+  // halves are registered and summed and compared in the second stage. Rounding ignores the
+  // sticky bit of a zero-class record, so the length rule reads sticky_in.
+  residue_t   low_residue;
+  residue_t   high_residue;
+  logic       short_sticky;
+  rnd_check_t check_in;
 
   vdf_residue #(
-      .NUM_DIGITS(RND_DIGITS)
-  ) u_residue (
-      .i_digits (i_rnd.coef),
-      .o_residue(coef_residue)
+      .NUM_DIGITS(CHECK_HALF_DIGITS)
+  ) u_low_residue (
+      .i_digits (i_rnd.coef[4*CHECK_HALF_DIGITS-1:0]),
+      .o_residue(low_residue)
   );
 
-  assign short_sticky = i_rnd.sticky && lead_count <= precision;
-  assign datapath_fail = i_rnd.check_error ||
-                         (i_rnd.check && (coef_residue != i_rnd.residue || short_sticky));
+  vdf_residue #(
+      .NUM_DIGITS(RND_DIGITS - CHECK_HALF_DIGITS)
+  ) u_high_residue (
+      .i_digits (i_rnd.coef[RCOEF_W-1:4*CHECK_HALF_DIGITS]),
+      .o_residue(high_residue)
+  );
+
+  assign short_sticky = sticky_in && lead_count <= precision;
+
+  always_comb begin
+    check_in.flagged   = i_rnd.check_error || (i_rnd.check && short_sticky);
+    check_in.compare   = i_rnd.check;
+    check_in.predicted = i_rnd.residue;
+    check_in.low       = low_residue;
+    check_in.high      = high_residue;
+  end
 
   // exponent choice
   exp_shift_t low_shift;
@@ -261,7 +278,7 @@ module vdf_round
     align_nxt.ctl.trap_enables = i_trap_enables;
     align_nxt.ctl.data_exc = i_rnd.data_exc;
     align_nxt.ctl.illegal = i_rnd.illegal;
-    align_nxt.ctl.datapath = datapath_fail;
+    align_nxt.ctl.check = check_in;
     align_nxt.int_val = i_rnd.int_val;
     align_nxt.rmode = i_rnd.rmode;
     align_nxt.sign = i_rnd.sign;
@@ -560,11 +577,17 @@ module vdf_round
   end
 
   // trap and cause
+  logic datapath;
   logic [CAUSE_W-1:0] cause;
 
+  assign datapath = check_fails(align_r.ctl.check);
   assign cause = trap_cause(
-      align_r.ctl.datapath,
-      align_r.ctl.illegal, align_r.ctl.data_exc, flags_out, align_r.ctl.trap_enables, tiny_trap
+      datapath,
+      align_r.ctl.illegal,
+      align_r.ctl.data_exc,
+      flags_out,
+      align_r.ctl.trap_enables,
+      tiny_trap
   );
 
   // second stage record
@@ -693,9 +716,12 @@ module vdf_round
     i_valid && is_binary |-> !i_rnd.d128 && !i_rnd.fixed_exp &&
     i_rnd.coef[RCOEF_W-1:COEF_W] == '0);
 
+  // a digit above 9 in a record that fails its check is a detected fault
   a_decimal_digits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && i_rnd.kind == KIND_DEC && i_rnd.cls == CLS_FINITE) |-> bcd_valid(
+    (i_valid && i_rnd.kind == KIND_DEC && i_rnd.cls == CLS_FINITE && !check_fails(
+      check_in
+  )) |-> bcd_valid(
       bcd_wide_t'(i_rnd.coef), RND_DIGITS
   ));
 
@@ -721,6 +747,22 @@ module vdf_round
   a_trap_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> o_res.trap == (o_res.cause != CAUSE_NONE));
+
+  // datapath check
+  a_check_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_rnd.check, i_rnd.check_error}
+  ) && (!i_rnd.check || !$isunknown(
+      i_rnd.residue
+  )));
+
+  a_datapath_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    align_valid_r && !binary |-> (cause == CAUSE_DATAPATH) == datapath);
+
+  a_datapath_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    align_valid_r && datapath && !binary |-> enc_nxt.trap);
 `endif
 
 endmodule

@@ -51,7 +51,7 @@ module vdf_round_bin
     pending_nxt.trap_enables = i_align.ctl.trap_enables;
     pending_nxt.data_exc = i_align.ctl.data_exc;
     pending_nxt.illegal = i_align.ctl.illegal;
-    pending_nxt.datapath = i_align.ctl.datapath;
+    pending_nxt.datapath = check_fails(i_align.ctl.check);
     pending_nxt.rmode = i_align.rmode;
     pending_nxt.sign = i_align.sign;
     pending_nxt.nan = i_align.nan;
@@ -218,7 +218,11 @@ module vdf_round_bin
   assign flags_out = final_r.flags | raised;
   assign cause = trap_cause(
       final_r.datapath,
-      final_r.illegal, final_r.data_exc, flags_out, final_r.trap_enables, finite && tiny
+      final_r.illegal,
+      final_r.data_exc,
+      flags_out,
+      final_r.trap_enables,
+      finite && tiny
   );
 
   // binary64 image
@@ -267,6 +271,10 @@ module vdf_round_bin
   a_subnormal_below_binade :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     final_valid_r && finite && tiny |-> !sub_sig[B64_FRAC_W]);
+
+  a_datapath_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    final_valid_r |-> (cause == CAUSE_DATAPATH) == final_r.datapath);
 `endif
 
 endmodule

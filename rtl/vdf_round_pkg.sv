@@ -1,6 +1,7 @@
 package vdf_round_pkg;
 
   import vdf_pkg::*;
+  import vdf_residue_pkg::*;
 
   // alignment widths
   localparam int EXP_SHIFT_W = 8;
@@ -59,6 +60,21 @@ package vdf_round_pkg;
     return CAUSE_NONE;
   endfunction
 
+  // datapath check of a record, with the residues of the low and high halves of the coefficient
+  localparam int CHECK_HALF_DIGITS = RND_DIGITS / 2;
+
+  typedef struct packed {
+    logic flagged;
+    logic compare;
+    residue_t predicted;
+    residue_t low;
+    residue_t high;
+  } rnd_check_t;
+
+  function automatic logic check_fails(rnd_check_t check);
+    return check.flagged || (check.compare && mod9_add(check.low, check.high) != check.predicted);
+  endfunction
+
   typedef enum logic [1:0] {
     COEF_RESULT = 2'd0,
     COEF_TEN_POWER = 2'd1,
@@ -79,7 +95,7 @@ package vdf_round_pkg;
     flags_t trap_enables;
     logic data_exc;
     logic illegal;
-    logic datapath;
+    rnd_check_t check;
   } rnd_ctl_t;
 
   // first stage record

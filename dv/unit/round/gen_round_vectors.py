@@ -23,6 +23,7 @@ ALL_FLAGS = 0x1f
 
 CAUSE_NONE, CAUSE_INVALID, CAUSE_DIVZERO, CAUSE_OVERFLOW = 0, 1, 2, 3
 CAUSE_UNDERFLOW, CAUSE_INEXACT, CAUSE_DATA, CAUSE_ILLEGAL = 4, 5, 6, 7
+CAUSE_DATAPATH = 8
 
 
 # binary64
@@ -327,6 +328,21 @@ def packed_image(rec):
     return ((digits & ((1 << (4 * 31)) - 1)) << 4) | (0xd if rec["sign"] else 0xc)
 
 
+def digit_residue(coef):
+    return sum(int(c) for c in str(coef)) % 9
+
+
+def check_fails(rec):
+    # the length rule reads no sticky bit of a zero-class record, which rounding ignores
+    if rec["check_error"]:
+        return True
+    if not rec["check"]:
+        return False
+    length = len(str(rec["coef"])) if rec["coef"] else 0
+    short = rec["sticky"] and rec["cls"] != CLS_ZERO and length <= fmt_of(rec)["p"]
+    return digit_residue(rec["coef"]) != rec["residue"] or short
+
+
 def reference(rec):
     """Expected data, flags, trap and cause of one record."""
     fmt = fmt_of(rec)
@@ -351,7 +367,9 @@ def reference(rec):
     flags = rec["flags"] | raised
     enables = rec["enables"]
     hits = flags & enables
-    if rec["illegal"]:
+    if check_fails(rec):
+        cause = CAUSE_DATAPATH
+    elif rec["illegal"]:
         cause = CAUSE_ILLEGAL
     elif rec["data_exc"]:
         cause = CAUSE_DATA
@@ -376,7 +394,8 @@ def reference(rec):
 def record(**fields):
     rec = dict(kind=KIND_DEC, d128=0, bid=0, rmode=RM_TIES_EVEN, sign=0, cls=CLS_FINITE, coef=0,
                sticky=0, exp=0, pref=0, fixed=0, quiet_inexact=0, pass_through=0, flags=0,
-               data_exc=0, illegal=0, int_val=0, int_unsigned=0, packed_high=0, enables=0)
+               data_exc=0, illegal=0, int_val=0, int_unsigned=0, packed_high=0, enables=0, check=0,
+               residue=0, check_error=0)
     rec.update(fields)
     if rec["kind"] == KIND_INT and rec["fixed"]:
         # the integer value is formed in the last stage of the decimal128 timing class
@@ -395,7 +414,8 @@ def record(**fields):
             assert not rec["sticky"]
     if rec["kind"] == KIND_DEC and rec["cls"] == CLS_FINITE:
         assert 0 <= rec["coef"] < 10 ** RND_DIGITS
-        assert not rec["sticky"] or len(str(rec["coef"])) > fmt_of(rec)["p"]
+        # a checked record may break the length rule, which is what vdf_round looks for
+        assert not rec["sticky"] or rec["check"] or len(str(rec["coef"])) > fmt_of(rec)["p"]
     return rec
 
 
@@ -416,6 +436,7 @@ def vector_line(rec):
     text += f" {rec['flags']:02x} {rec['data_exc']:x} {rec['illegal']:x} {rec['int_val']:016x}"
     text += f" {rec['int_unsigned']:x} {rec['packed_high']:x}"
     text += f" {rec['enables']:02x} {data:032x} {flags:02x} {trap:x} {cause:x}"
+    text += f" {rec['check']:x} {rec['residue']:x} {rec['check_error']:x}"
     return text
 
 
@@ -672,6 +693,65 @@ class Builder:
                         fields.update(source)
                         self.add(**fields)
 
+    # datapath check, generated last so that its draws leave the other records as they were
+
+    def datapath(self):
+        for d128, bid, fmt in self.both_formats():
+            p = fmt["p"]
+            coefs = [1234567890123456, 10 ** p - 1, 10 ** (p + 1) + 7, 10 ** (p + 2) - 3, 9, 5]
+            for coef in coefs:
+                sticky = int(len(str(coef)) > p)
+                right = digit_residue(coef)
+                for residue in (right, (right + 1) % 9, (right + 8) % 9, 9, 15):
+                    for enables in (0, FLAG_INEXACT, ALL_FLAGS):
+                        self.add(d128=d128, bid=bid, coef=coef, sticky=sticky, exp=-3, pref=-3,
+                                 enables=enables, check=1, residue=residue)
+            # the length rule at p and p+1 digits, and a zero-class record
+            for length, zero in ((p - 1, 0), (p, 0), (p + 1, 0), (p + 2, 0), (1, 0), (0, 1)):
+                coef = 0 if zero else 10 ** length - 1
+                for check in (0, 1):
+                    if check == 0 and length <= p:
+                        continue
+                    self.add(d128=d128, bid=bid, coef=coef, sticky=1,
+                             cls=CLS_ZERO if zero else CLS_FINITE, exp=5, pref=5,
+                             enables=ALL_FLAGS, check=check, residue=digit_residue(coef))
+            # a failed pipe, ahead of every other cause
+            for source in (dict(coef=10 ** p + 1, exp=0, enables=FLAG_INEXACT),
+                           dict(coef=10 ** p + 1, exp=0, flags=FLAG_INVALID, enables=ALL_FLAGS),
+                           dict(coef=42, exp=0, illegal=1), dict(coef=42, exp=0, data_exc=1),
+                           dict(coef=42, exp=0, illegal=1, data_exc=1, flags=FLAG_INVALID,
+                                enables=ALL_FLAGS),
+                           dict(coef=10 ** p - 1, exp=fmt["qmax"] + 1, enables=FLAG_OVERFLOW),
+                           dict(cls=CLS_QNAN, coef=77), dict(cls=CLS_SNAN, coef=5, enables=1),
+                           dict(cls=CLS_INF), dict(cls=CLS_ZERO, coef=0, exp=7, pref=7)):
+                for check_error in (0, 1):
+                    fields = dict(d128=d128, bid=bid, pref=source.get("exp", 0),
+                                  check_error=check_error)
+                    fields.update(source)
+                    self.add(**fields)
+        # integer, status and packed records
+        for check_error in (0, 1):
+            for enables in (0, ALL_FLAGS):
+                self.add(kind=KIND_INT, int_val=0x4, enables=enables, illegal=check_error,
+                         check_error=check_error)
+                self.add(kind=KIND_INT, int_val=0x1, check_error=check_error)
+                self.add(kind=KIND_STATUS, int_val=0x0000007f0f071f1f, check_error=check_error)
+                self.add(**self.integer_record(coef=12345678901234567890, exp=-1, rmode=RM_TIES_EVEN,
+                                               sign=0, int_unsigned=0, enables=enables,
+                                               check_error=check_error))
+                self.add(kind=KIND_PACKED, d128=1, fixed=1, coef=1234567, enables=enables,
+                         check_error=check_error)
+                for coef, unbiased in ((0x1fffffffffffff << 3, 0), ((1 << 60) + 1, -1070),
+                                       ((1 << 54) | 1, 1030)):
+                    self.add_binary(coef, 1, unbiased, rmode=RM_TIES_EVEN, sign=0, enables=enables,
+                                    check_error=check_error)
+        # failed and passed records back to back in both formats
+        self.directive("G 4")
+        for d128, wrong in ((0, 1), (0, 0), (1, 1), (0, 0), (1, 0), (1, 1), (0, 1), (1, 0)):
+            coef = 10 ** (D128["p"] if d128 else D64["p"]) + 12345
+            self.add(d128=d128, coef=coef, sticky=1, exp=-2, pref=-2, enables=FLAG_INEXACT,
+                     check=1, residue=(digit_residue(coef) + wrong) % 9)
+
     # binary64 results
 
     def binary_record(self, **fields):
@@ -924,6 +1004,7 @@ def main():
     builder.flushes()
     builder.resets()
     builder.random_stream(args.random)
+    builder.datapath()
     with open(args.out, "w") as handle:
         handle.write("\n".join(builder.lines) + "\n")
     print(f"{builder.count} records written to {args.out}")

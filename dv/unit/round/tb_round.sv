@@ -40,6 +40,7 @@ module tb_round;
   tag_t    issued_tags    [$];
   int      passed;
   int      failed;
+  int      datapath_traps;
   int      cycle;
   int      next_line;
   int      gap;
@@ -75,7 +76,9 @@ module tb_round;
     logic [2:0] kind, rmode, cls;
     logic d128, bid, sign, sticky, fixed_exp, quiet_inexact, pass_through, data_exc, illegal, trap;
     logic int_unsigned, packed_high;
-    logic [RCOEF_W-1:0] coef;
+    logic check, check_error;
+    logic [RESIDUE_W-1:0] residue;
+    logic [  RCOEF_W-1:0] coef;
     logic [EXP_W-1:0] exponent, pref;
     flags_t flags_in, enable_bits, flags_out;
     logic [INT_W-1:0] int_val;
@@ -84,7 +87,7 @@ module tb_round;
     int count;
     count = $sscanf(
         line,
-        "V %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        "V %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
         kind,
         d128,
         bid,
@@ -108,7 +111,10 @@ module tb_round;
         data,
         flags_out,
         trap,
-        cause
+        cause,
+        check,
+        residue,
+        check_error
     );
     value = '0;
     value.kind = kind_e'(kind);
@@ -130,6 +136,9 @@ module tb_round;
     value.int_val = int_val;
     value.int_unsigned = int_unsigned;
     value.packed_high = packed_high;
+    value.check = check;
+    value.residue = residue_t'(residue);
+    value.check_error = check_error;
     enables = flags_t'(enable_bits);
     result = '0;
     // a binary64 result leaves as an integer result
@@ -156,6 +165,12 @@ module tb_round;
       expect_t entry;
       entry = expected[cycle];
       expected.delete(cycle);
+      // a datapath trap writes nothing, so its data and flags are not compared
+      if (entry.res.cause == CAUSE_DATAPATH) begin
+        entry.res.data  = out_res.data;
+        entry.res.flags = out_res.flags;
+        datapath_traps++;
+      end
       if (!out_valid) begin
         fail($sformatf("line %0d: no result", entry.line));
       end else if (out_res !== entry.res) begin
@@ -246,7 +261,7 @@ module tb_round;
       flags_t enables;
       res_t result;
       int exit_cycle;
-      if (parse_record(line, value, enables, result) != 24) begin
+      if (parse_record(line, value, enables, result) != 27) begin
         fail($sformatf("line %0d does not parse", next_line + 1));
         next_line++;
       end else begin
@@ -277,6 +292,7 @@ module tb_round;
   initial begin
     passed = 0;
     failed = 0;
+    datapath_traps = 0;
     cycle = 0;
     next_line = 0;
     gap = 0;
@@ -302,6 +318,7 @@ module tb_round;
     if (cycle >= TIMEOUT_CYCLES) fail("time-out");
     if (next_line < lines.size()) fail($sformatf("%0d lines not run", lines.size() - next_line));
     if (passed == 0) fail("nothing ran");
+    $display("tb_round: %0d datapath traps expected", datapath_traps);
     $display("tb_round: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;
