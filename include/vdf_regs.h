@@ -40,6 +40,7 @@
 #define VDF_CAUSE_INEXACT 5u
 #define VDF_CAUSE_DATA 6u
 #define VDF_CAUSE_ILLEGAL 7u
+#define VDF_CAUSE_DATAPATH 8u
 
 /* compare result bits */
 #define VDF_CMP_LESS 0x1u
