@@ -29,9 +29,7 @@ module vdf_elem
     output pass_t o_pass,
     input  logic  i_pass_valid,
     input  prod_t i_pass_prod,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  i_pass_error
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int WD = ELEM_R_W_DIGITS;
@@ -155,6 +153,17 @@ module vdf_elem
   assign grant_taken   = borrow_req_r && i_borrow_grant && !flush_hit;
   assign product_due   = i_pass_valid && in_flight_r[IN_FLIGHT-1];
   assign product_taken = product_due && !flush_hit;
+
+  // failed pass verdicts of the operation
+  logic pass_error_r;
+  logic pass_failed;
+
+  assign pass_failed = product_taken && i_pass_error;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_hit || accept) pass_error_r <= 1'b0;
+    else if (pass_failed) pass_error_r <= 1'b1;
+  end
 
   // remainder loads and pass lists
   exp_t scale_r;
@@ -581,6 +590,9 @@ module vdf_elem
     record.bid = ctl_r.bid;
     record.rmode = ctl_r.rmode;
     record.kind = KIND_DEC;
+    record.check = 1'b0;
+    record.residue = '0;
+    record.check_error = pass_error_r || pass_failed;
   end
 
   // a logarithm whose products are still due may drain after its last step, so it is not

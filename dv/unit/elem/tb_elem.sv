@@ -31,6 +31,7 @@ module tb_elem;
     int due;
     tag_t tag;
     prod_t prod;
+    bit error;
   } product_t;
 
   logic  clk;
@@ -51,6 +52,7 @@ module tb_elem;
   pass_t pass;
   logic  prod_valid;
   prod_t prod;
+  logic  prod_error;
 
   vdf_elem u_elem (
       .i_clk         (clk),
@@ -70,7 +72,8 @@ module tb_elem;
       .o_pass_valid  (pass_valid),
       .o_pass        (pass),
       .i_pass_valid  (prod_valid),
-      .i_pass_prod   (prod)
+      .i_pass_prod   (prod),
+      .i_pass_error  (prod_error)
   );
 
   initial clk = 1'b0;
@@ -89,6 +92,11 @@ module tb_elem;
   int       nearest_correct;
   int       drains;
   int       announced;
+  // failed pass verdicts: the pass of each operation that fails, and what came back
+  int       fail_pass;
+  int       passes_seen;
+  bit       error_returned;
+  int       error_results;
 
   task automatic step();
     @(negedge clk);
@@ -107,7 +115,8 @@ module tb_elem;
   logic granted;
 
   always @(posedge clk) begin
-    if (rst_n && held_valid && !granted && out_rnd !== held_rnd) fail("o_rnd changed without a grant");
+    if (rst_n && held_valid && !granted && out_rnd !== held_rnd)
+      fail("o_rnd changed without a grant");
     held_rnd   <= out_rnd;
     held_valid <= rst_n && reset_seen;
     reset_seen <= reset_seen || !rst_n;
@@ -368,6 +377,8 @@ module tb_elem;
     flushed = 1'b0;
     drain_seen = 1'b0;
     drain_flush = 1'b0;
+    passes_seen = 0;
+    error_returned = 1'b0;
 
     while (!done) begin
       // inputs for this cycle
@@ -375,6 +386,7 @@ module tb_elem;
       flush_tag = tag - 1'b1;
       prod_valid = 1'b0;
       prod = '0;
+      prod_error = 1'b0;
       for (int i = 0; i < in_flight.size(); i++) begin
         if (flush_valid && tag_older(flush_tag, in_flight[i].tag)) begin
           in_flight.delete(i);
@@ -384,6 +396,8 @@ module tb_elem;
       if (in_flight.size() > 0 && in_flight[0].due == cycle) begin
         prod_valid = 1'b1;
         prod = in_flight[0].prod;
+        prod_error = in_flight[0].error;
+        error_returned |= in_flight[0].error;
         void'(in_flight.pop_front());
       end
       #1;
@@ -405,7 +419,10 @@ module tb_elem;
         done = 1'b1;
         elapsed = cycle - start;
         why = check_record(v, out_rnd);
+        if (out_rnd.check !== 1'b0 || out_rnd.residue !== '0) why = "residue check set";
+        if (out_rnd.check_error !== error_returned) why = "pass verdict lost or made up";
         if (out_rnd.tag != tag) why = "tag";
+        if (error_returned && why == "") error_results++;
         if (flushed && v.flush_at < elapsed) why = "result after a flush";
         if (why != "") begin
           fail($sformatf(
@@ -458,15 +475,30 @@ module tb_elem;
       // passes leave on the cycle after their grant
       if (pass_valid) begin
         product_t entry;
-        entry.due  = cycle + MUL_LAT_D64;
-        entry.tag  = pass.tag;
-        entry.prod = multiply(pass.a, pass.b);
+        entry.due   = cycle + MUL_LAT_D64;
+        entry.tag   = pass.tag;
+        entry.prod  = multiply(pass.a, pass.b);
+        entry.error = passes_seen == fail_pass;
+        passes_seen++;
         in_flight.push_back(entry);
       end
     end
     grant = 1'b0;
     borrow_grant = 1'b0;
     flush_valid = 1'b0;
+  endtask
+
+  // every pass of a finished operation has returned before the next one starts
+  task automatic drain_products();
+    while (in_flight.size() > 0) begin
+      prod_valid = in_flight[0].due == cycle;
+      prod = in_flight[0].prod;
+      prod_error = prod_valid && in_flight[0].error;
+      if (prod_valid) void'(in_flight.pop_front());
+      step();
+      prod_valid = 1'b0;
+      prod_error = 1'b0;
+    end
   endtask
 
   initial begin
@@ -480,6 +512,8 @@ module tb_elem;
     nearest_correct = 0;
     drains = 0;
     announced = 0;
+    fail_pass = -1;
+    error_results = 0;
     trace = $test$plusargs("trace");
     foreach (worst[i, j]) worst[i][j] = 0;
     rst_n = 1'b0;
@@ -491,6 +525,7 @@ module tb_elem;
     borrow_grant = 1'b0;
     prod_valid = 1'b0;
     prod = '0;
+    prod_error = 1'b0;
     load_vectors();
     repeat (4) step();
     rst_n = 1'b1;
@@ -499,15 +534,27 @@ module tb_elem;
     foreach (vectors[i]) begin
       refuse_pct = (i % 3 == 0) ? 0 : 30;
       run_vector(vectors[i]);
-      // every pass of a finished operation has returned before the next one starts
-      while (in_flight.size() > 0) begin
-        prod_valid = in_flight[0].due == cycle;
-        prod = in_flight[0].prod;
-        if (prod_valid) void'(in_flight.pop_front());
-        step();
-        prod_valid = 1'b0;
-      end
+      drain_products();
     end
+
+    // A failed verdict on the first or the last pass must reach the record of its operation,
+    // and neither a finished nor a flushed operation may pass it on to the next one.
+    foreach (vectors[i]) begin
+      int passes;
+      if (vectors[i].hold == 0 && i % 7 != 0) continue;
+      fail_pass = -1;
+      run_vector(vectors[i]);
+      drain_products();
+      passes = passes_seen;
+      if (passes == 0) continue;
+      fail_pass = 0;
+      run_vector(vectors[i]);
+      drain_products();
+      fail_pass = passes - 1;
+      run_vector(vectors[i]);
+      drain_products();
+    end
+    fail_pass = -1;
 
     foreach (names[f]) begin
       $display("measure: %s decimal64 worst %0d cycles, decimal128 worst %0d cycles", names[f],
@@ -519,6 +566,8 @@ module tb_elem;
     $display("measure: ln operations through the drain state %0d", drains);
     if (drains < 4) fail("fewer than four drain cases ran");
     $display("measure: announced results %0d", announced);
+    $display("measure: records with a failed pass verdict %0d", error_results);
+    if (error_results < 8) fail("fewer than eight failed pass verdicts reached a record");
     if (announced == 0) fail("no result was announced");
     if (passed == 0) fail("nothing ran");
     $display("tb_elem: %0d passed, %0d failed", passed, failed);
