@@ -18,9 +18,7 @@ module vdf_bin
     output pass_t o_pass,
     input  logic  i_pass_valid,
     input  prod_t i_pass_prod,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  i_pass_error,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic o_valid,
     output rnd_t o_rnd
@@ -145,10 +143,12 @@ module vdf_bin
   d2b_index_t                   d2b_index_r;
 
   always_ff @(posedge i_clk) begin
-    operand_r   <= operand;
-    shift_r     <= shift;
-    b2d_index_r <= b2d_index;
-    d2b_index_r <= d2b_index;
+    if (i_valid) begin
+      operand_r   <= operand;
+      shift_r     <= shift;
+      b2d_index_r <= b2d_index;
+      d2b_index_r <= d2b_index;
+    end
   end
 
   // constant tables
@@ -193,10 +193,24 @@ module vdf_bin
     meta_scaled.scale = scale;
   end
 
+  // The verdict of each pass joins the record of the conversion whose product is on the bus.
+  bin_meta_t meta_nxt[2:EXTRACT_STAGE];
+
+  always_comb begin
+    meta_nxt[2] = meta_scaled;
+    for (int s = 3; s <= EXTRACT_STAGE; s++) begin
+      meta_nxt[s] = meta_r[s-1];
+      if (s > PROD_FIRST && s <= PROD_FIRST + BIN_PASSES) begin
+        meta_nxt[s].check_error = meta_r[s-1].check_error || (i_pass_valid && i_pass_error);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    meta_r[1] <= meta_in;
-    meta_r[2] <= meta_scaled;
-    for (int s = 3; s <= EXTRACT_STAGE; s++) meta_r[s] <= meta_r[s-1];
+    if (i_valid) meta_r[1] <= meta_in;
+    for (int s = 2; s <= EXTRACT_STAGE; s++) begin
+      if (valid_r[s-1]) meta_r[s] <= meta_nxt[s];
+    end
   end
 
   // passes, low constant slice first
@@ -215,7 +229,7 @@ module vdf_bin
       pass_r.a     <= shifted;
       pass_r.b     <= constant[SLICE_W-1:0];
       const_rest_r <= constant[4*BIN_PASS_CONST_DIGITS-1:SLICE_W];
-    end else begin
+    end else if (|valid_r[BIN_PASS_FIRST+:BIN_PASSES-1]) begin
       pass_r.b     <= const_rest_r[SLICE_W-1:0];
       const_rest_r <= const_rest_r >> SLICE_W;
     end
@@ -228,7 +242,7 @@ module vdf_bin
   coef_t first_r;
 
   always_ff @(posedge i_clk) begin
-    first_r <= i_pass_prod[4*PROD_DIGITS-1:SLICE_W];
+    if (valid_r[PROD_FIRST]) first_r <= i_pass_prod[4*PROD_DIGITS-1:SLICE_W];
   end
 
   // The sum of two products of a 34-digit by a 17-digit number stays below 10^51, so neither
@@ -269,7 +283,9 @@ module vdf_bin
   logic [4*PROD_DIGITS-1:0] middle_r;
 
   always_ff @(posedge i_clk) begin
-    middle_r <= {middle_carry ? middle_high_plus : middle_high, middle_low};
+    if (valid_r[PROD_FIRST+1]) begin
+      middle_r <= {middle_carry ? middle_high_plus : middle_high, middle_low};
+    end
   end
 
   // third product, digits 34 to 84 of P
@@ -315,7 +331,7 @@ module vdf_bin
   assign product = {upper_carry ? upper_high_plus : upper_high, upper_low, middle_r[SLICE_W-1:0]};
 
   always_ff @(posedge i_clk) begin
-    product_r <= product[4*(SUM_TOP-SLICE)-1:4*(SUM_LOW-SLICE)];
+    if (valid_r[SUM_STAGE-1]) product_r <= product[4*(SUM_TOP-SLICE)-1:4*(SUM_LOW-SLICE)];
   end
 
   // nonzero digits of P
@@ -365,10 +381,12 @@ module vdf_bin
   logic                      sticky_r;
 
   always_ff @(posedge i_clk) begin
-    extract_r <= product_r[4*(SUM_TOP-SUM_LOW)-1:4*(WINDOW_LOW_MIN-SUM_LOW)];
-    lead_r <= lead;
-    sticky_r <= meta_r[SUM_STAGE].cls == CLS_FINITE &&
-        (meta_r[SUM_STAGE].to_bin ? d2b_sticky : b2d_sticky);
+    if (valid_r[SUM_STAGE]) begin
+      extract_r <= product_r[4*(SUM_TOP-SUM_LOW)-1:4*(WINDOW_LOW_MIN-SUM_LOW)];
+      lead_r <= lead;
+      sticky_r <= meta_r[SUM_STAGE].cls == CLS_FINITE &&
+          (meta_r[SUM_STAGE].to_bin ? d2b_sticky : b2d_sticky);
+    end
   end
 
   // rounding record
@@ -398,6 +416,7 @@ module vdf_bin
     record.cls = last.cls;
     record.sticky = sticky_r;
     record.flags[FLAG_INVALID] = last.cls == CLS_SNAN;
+    record.check_error = last.check_error;
     if (last.cls == CLS_FINITE && !last.to_bin) begin
       record.coef = RCOEF_W'(window);
       record.exp  = exp_t'(last.scale) + exp_t'(lead_r) + exp_t'(WINDOW_LOW_MIN);
@@ -411,7 +430,7 @@ module vdf_bin
   rnd_t out_r;
 
   always_ff @(posedge i_clk) begin
-    out_r <= record;
+    if (valid_r[EXTRACT_STAGE]) out_r <= record;
   end
 
   assign o_valid = valid_r[STAGES];

@@ -64,6 +64,7 @@ package vdf_bin_pkg;
     cls_e cls;
     logic [D2B_FINE_W-1:0] fine;
     bin_scale_t scale;
+    logic check_error;
   } bin_meta_t;
 
 endpackage

@@ -31,12 +31,15 @@ module tb_bin;
     reg_t dst;
     logic dst_en;
     logic bid;
+    int fail_pass;
+    bit error_returned;
   } op_t;
 
   typedef struct {
     int due;
     int op;
     prod_t prod;
+    bit error;
   } product_t;
 
   logic  clk;
@@ -49,6 +52,7 @@ module tb_bin;
   pass_t pass;
   logic  prod_valid;
   prod_t prod;
+  logic  prod_error;
   logic  out_valid;
   rnd_t  out_rnd;
 
@@ -63,6 +67,7 @@ module tb_bin;
       .o_pass       (pass),
       .i_pass_valid (prod_valid),
       .i_pass_prod  (prod),
+      .i_pass_error (prod_error),
       .o_valid      (out_valid),
       .o_rnd        (out_rnd)
   );
@@ -70,9 +75,9 @@ module tb_bin;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  vector_t  vectors         [$];
-  op_t      ops             [$];
-  product_t in_flight       [$];
+  vector_t  vectors         [         $];
+  op_t      ops             [         $];
+  product_t in_flight       [         $];
   int       cycle;
   int       failed;
   int       checked_b2d;
@@ -82,6 +87,7 @@ module tb_bin;
   int       back_to_back;
   int       passes_seen;
   int       oldest;
+  int       failed_verdicts [BIN_PASSES];
 
   task automatic fail(string message);
     failed++;
@@ -364,9 +370,10 @@ module tb_bin;
       product_t entry;
       passes_seen++;
       if (pass.tag != ops[pass_owner].tag) fail("pass tag");
-      entry.due  = cycle + MUL_LAT_D64;
-      entry.op   = pass_owner;
+      entry.due = cycle + MUL_LAT_D64;
+      entry.op = pass_owner;
       entry.prod = multiply(pass.a, pass.b);
+      entry.error = cycle - ops[pass_owner].start - BIN_PASS_FIRST == ops[pass_owner].fail_pass;
       in_flight.push_back(entry);
     end
     if (out_valid !== (record_owner >= 0)) begin
@@ -376,6 +383,13 @@ module tb_bin;
       vector_t v;
       v   = vectors[ops[record_owner].index];
       why = check_record(v, ops[record_owner], out_rnd);
+      if (out_rnd.check !== 1'b0 || out_rnd.residue !== '0) why = "residue check set";
+      if (out_rnd.check_error !== ops[record_owner].error_returned) begin
+        why = "pass verdict lost or made up";
+      end
+      if (why == "" && ops[record_owner].error_returned) begin
+        failed_verdicts[ops[record_owner].fail_pass]++;
+      end
       if (why != "") begin
         fail($sformatf(
              "%s sign %0d cls %0d %h e%0d: %s (record %h e%0d sticky %0d)",
@@ -405,6 +419,9 @@ module tb_bin;
     op.dst = reg_t'($urandom);
     op.dst_en = v.direction == "b2d";
     op.bid = 1'($urandom);
+    // every fifth conversion gets a failed verdict on one of its passes, the last one included
+    op.fail_pass = index % 5 == 1 ? (index / 5) % BIN_PASSES : -1;
+    op.error_returned = 1'b0;
     ops.push_back(op);
     upk = '0;
     upk.ctl.tag = tag;
@@ -437,6 +454,7 @@ module tb_bin;
     back_to_back = 0;
     passes_seen = 0;
     oldest = 0;
+    foreach (failed_verdicts[i]) failed_verdicts[i] = 0;
     rst_n = 1'b0;
     flush_valid = 1'b0;
     flush_tag = '0;
@@ -444,6 +462,7 @@ module tb_bin;
     upk = '0;
     prod_valid = 1'b0;
     prod = '0;
+    prod_error = 1'b0;
     load_vectors();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -483,13 +502,16 @@ module tb_bin;
         end
       end
 
-      // products of the passes that the multiplier kept
+      // products of the passes that the multiplier kept, and a verdict that counts only with one
       prod_valid = 1'b0;
       prod = prod_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      prod_error = 1'($urandom);
       while (in_flight.size() > 0 && in_flight[0].due == cycle) begin
         if (live_at(ops[in_flight[0].op], cycle)) begin
           prod_valid = 1'b1;
           prod = in_flight[0].prod;
+          prod_error = in_flight[0].error;
+          ops[in_flight[0].op].error_returned |= in_flight[0].error;
         end
         void'(in_flight.pop_front());
       end
@@ -506,9 +528,12 @@ module tb_bin;
     if (vectors.size() == 0) fail("no vectors");
     if (checked_b2d + checked_d2b + checked_special + flushed_ops != vectors.size())
       fail("some conversions neither completed nor were flushed");
+    $display("measure: records with a failed verdict on pass 1 %0d, pass 2 %0d, pass 3 %0d",
+             failed_verdicts[0], failed_verdicts[1], failed_verdicts[2]);
     if (flushed_ops == 0 || back_to_back == 0 || checked_special == 0) fail("a scenario never ran");
-    $display("tb_bin: %0d passed, %0d failed", failed > vectors.size() ? 0 : vectors.size() - failed,
-             failed);
+    foreach (failed_verdicts[i]) if (failed_verdicts[i] == 0) fail("a failed verdict never ran");
+    $display("tb_bin: %0d passed, %0d failed",
+             failed > vectors.size() ? 0 : vectors.size() - failed, failed);
     if (failed > 0) $fatal(1);
     $finish;
   end
