@@ -717,11 +717,13 @@ module vdf_round
     i_rnd.coef[RCOEF_W-1:COEF_W] == '0);
 
   // a digit above 9 in a record that fails its check is a detected fault
+  logic record_fails;
+
+  assign record_fails = check_fails(check_in);
+
   a_decimal_digits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && i_rnd.kind == KIND_DEC && i_rnd.cls == CLS_FINITE && !check_fails(
-      check_in
-  )) |-> bcd_valid(
+    i_valid && i_rnd.kind == KIND_DEC && i_rnd.cls == CLS_FINITE && !record_fails |-> bcd_valid(
       bcd_wide_t'(i_rnd.coef), RND_DIGITS
   ));
 
@@ -751,10 +753,8 @@ module vdf_round
   // datapath check
   a_check_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
-      {i_rnd.check, i_rnd.check_error}
-  ) && (!i_rnd.check || !$isunknown(
-      i_rnd.residue
-  )));
+      {i_rnd.check, i_rnd.check_error, i_rnd.check ? i_rnd.residue : residue_t'(0)}
+  ));
 
   a_datapath_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
