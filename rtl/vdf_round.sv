@@ -130,9 +130,9 @@ module vdf_round
   assign nonzero = nz_below[RND_DIGITS] || sticky_in;
 
   // datapath check of the record
-  // A residue tree over all 36 digits would fill the first stage, so the residues of the two
-  // halves are registered and summed and compared in the second stage. Rounding ignores the
-  // sticky bit of a zero-class record, so the length rule reads sticky_in.
+  // The residues of the two coefficient halves are registered and compared with the prediction in
+  // the second stage, which keeps the trees off the paths of the first. Rounding ignores the sticky
+  // bit of a zero-class record, so the length rule reads sticky_in.
   residue_t   low_residue;
   residue_t   high_residue;
   logic       short_sticky;
