@@ -1,6 +1,7 @@
 module vdf_mul
   import vdf_pkg::*;
   import vdf_mul_pkg::*;
+  import vdf_residue_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,6 +30,7 @@ module vdf_mul
   localparam int PASS_DELAY = MUL_LAT_D64 - ARRAY_LAT;
   localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
   localparam int DIFF_W = EXP_W + 2;
+  localparam int HOLD_DIGITS = DIGITS + MUL_B_DIGITS;
 
   // operand classes
   // the source format, immediate and hold fields and the non-canonical flags are not used here
@@ -171,6 +173,47 @@ module vdf_mul
     end
   end
 
+  // operand residues
+  residue_t a_residue;
+  residue_t b_residue;
+  residue_t c_residue;
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_a_residue (
+      .i_digits (a.coef),
+      .o_residue(a_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_b_residue (
+      .i_digits (b.coef),
+      .o_residue(b_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_c_residue (
+      .i_digits (c.coef),
+      .o_residue(c_residue)
+  );
+
+  // Second addend alignment, from the exponents alone. It is kept apart from the distance above
+  // so that the sum stage can compare the two copies at the shifters.
+  logic signed [DIFF_W-1:0] check_diff;
+  logic signed [DIFF_W-1:0] check_magnitude;
+  logic check_prod_is_hi;
+  align_shift_t check_distance;
+
+  always_comb begin
+    check_diff = fma ? DIFF_W'(a.exp) - DIFF_W'(c.exp) + DIFF_W'(b.exp) : '0;
+    check_prod_is_hi = !check_diff[DIFF_W-1];
+    check_magnitude = check_prod_is_hi ? check_diff : '0 - check_diff;
+    if (check_magnitude >= DIFF_W'(DISTANCE_MAX)) check_distance = ALIGN_SHIFT_W'(DISTANCE_MAX);
+    else check_distance = ALIGN_SHIFT_W'(check_magnitude);
+  end
+
   mul_op_t op_nxt;
 
   always_comb begin
@@ -196,13 +239,25 @@ module vdf_mul
     op_nxt.shift_lo = shift_lo;
     op_nxt.exp = hi_zero ? lo_exp : hi_exp - EXP_W'(shift_hi);
     op_nxt.pref_exp = (fma && add_exp < prod_exp) ? add_exp : prod_exp;
+    op_nxt.check = !known;
+    op_nxt.prod_residue = mod9_mul(a_residue, b_residue);
+    op_nxt.side_residue = fma && !known ? c_residue : '0;
+    op_nxt.check_distance = check_distance;
+    op_nxt.check_prod_is_hi = check_prod_is_hi;
   end
 
   // decimal128 second pass
-  logic    hold_valid_r;
-  mul_op_t hold_op_r;
-  coef_t   hold_a_r;
-  mul_b_t  hold_b_r;
+  logic                      hold_valid_r;
+  mul_op_t                   hold_op_r;
+  coef_t                     hold_a_r;
+  mul_b_t                    hold_b_r;
+  logic    [HOLD_DIGITS-1:0] hold_parity_r;
+  logic    [HOLD_DIGITS-1:0] hold_parity_nxt;
+
+  always_comb begin
+    for (int i = 0; i < DIGITS; i++) hold_parity_nxt[i] = ^a.coef[4*i+:4];
+    for (int i = 0; i < MUL_B_DIGITS; i++) hold_parity_nxt[DIGITS+i] = ^b.coef[4*i+:4];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hold_valid_r <= 1'b0;
@@ -212,9 +267,24 @@ module vdf_mul
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       hold_op_r <= op_nxt;
-      hold_a_r  <= a.coef;
-      hold_b_r  <= b.coef[MUL_B_DIGITS*4-1:0];
+      hold_a_r <= a.coef;
+      hold_b_r <= b.coef[MUL_B_DIGITS*4-1:0];
+      hold_parity_r <= hold_parity_nxt;
     end
+  end
+
+  // A flip in a hold register moves the product by a multiple of the other operand, which the
+  // product residue misses for one operand in nine, so each digit is checked on its own.
+  logic [HOLD_DIGITS*4-1:0] hold_digits;
+  logic [  HOLD_DIGITS-1:0] hold_digit_fail;
+  logic                     hold_error;
+
+  always_comb begin
+    hold_digits = {hold_b_r, hold_a_r};
+    for (int i = 0; i < HOLD_DIGITS; i++) begin
+      hold_digit_fail[i] = (^hold_digits[4*i+:4]) != hold_parity_r[i] || hold_digits[4*i+:4] > 4'd9;
+    end
+    hold_error = |hold_digit_fail;
   end
 
   // borrowed pass select
@@ -225,6 +295,23 @@ module vdf_mul
     borrowed_valid = i_pass_valid || i_bin_pass_valid;
     borrowed = i_bin_pass_valid ? i_bin_pass : i_pass;
   end
+
+  residue_t borrowed_a_residue;
+  residue_t borrowed_b_residue;
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_borrowed_a_residue (
+      .i_digits (borrowed.a),
+      .o_residue(borrowed_a_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(MUL_B_DIGITS)
+  ) u_borrowed_b_residue (
+      .i_digits (borrowed.b),
+      .o_residue(borrowed_b_residue)
+  );
 
   // array input
   logic       array_valid;
@@ -240,20 +327,21 @@ module vdf_mul
     array_a     = a.coef;
     array_b     = ctl.d128 ? b.coef[2*MUL_B_DIGITS*4-1:MUL_B_DIGITS*4] : b.coef[MUL_B_DIGITS*4-1:0];
     if (hold_valid_r) begin
-      array_valid = 1'b1;
-      array_kind  = PASS_LOW;
-      array_op    = hold_op_r;
-      array_a     = hold_a_r;
-      array_b     = hold_b_r;
+      array_valid          = 1'b1;
+      array_kind           = PASS_LOW;
+      array_op             = hold_op_r;
+      array_op.check_error = hold_op_r.check_error || hold_error;
+      array_a              = hold_a_r;
+      array_b              = hold_b_r;
     end else if (borrowed_valid) begin
-      // the kind of a borrowed pass names its owner
-      array_valid   = 1'b1;
-      array_kind    = PASS_BORROWED;
-      array_op      = '0;
-      array_op.tag  = borrowed.tag;
-      array_op.kind = i_bin_pass_valid ? KIND_BIN : KIND_NONE;
-      array_a       = borrowed.a;
-      array_b       = borrowed.b;
+      array_valid = 1'b1;
+      array_kind = PASS_BORROWED;
+      array_op = '0;
+      array_op.tag = borrowed.tag;
+      array_op.owner = i_bin_pass_valid ? OWNER_BIN : OWNER_ELEM;
+      array_op.prod_residue = mod9_mul(borrowed_a_residue, borrowed_b_residue);
+      array_a = borrowed.a;
+      array_b = borrowed.b;
     end
   end
 
@@ -292,15 +380,21 @@ module vdf_mul
   );
 
   // borrowed product delay, one valid per owner
-  logic  pass_valid_r    [PASS_DELAY];
-  logic  bin_pass_valid_r[PASS_DELAY];
-  tag_t  pass_tag_r      [PASS_DELAY];
-  prod_t pass_prod_r     [PASS_DELAY];
-  logic  borrowed_out;
+  logic     pass_valid_r    [PASS_DELAY];
+  logic     bin_pass_valid_r[PASS_DELAY];
+  tag_t     pass_tag_r      [PASS_DELAY];
+  prod_t    pass_prod_r     [PASS_DELAY];
+  residue_t pass_residue_r  [PASS_DELAY];
+  logic     pass_error_r    [PASS_DELAY];
+  logic     borrowed_out;
+  logic     borrowed_cut;
 
   assign borrowed_out = prod_valid && prod_kind == PASS_BORROWED && !flushed(
       i_flush_valid, i_flush_tag, prod_op.tag
   );
+
+  // digits above the 51 of a borrowed product never occur
+  assign borrowed_cut = prod[WIDE_W-1:PROD_DIGITS*4] != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,8 +403,8 @@ module vdf_mul
         bin_pass_valid_r[i] <= 1'b0;
       end
     end else begin
-      pass_valid_r[0] <= borrowed_out && prod_op.kind != KIND_BIN;
-      bin_pass_valid_r[0] <= borrowed_out && prod_op.kind == KIND_BIN;
+      pass_valid_r[0] <= borrowed_out && prod_op.owner == OWNER_ELEM;
+      bin_pass_valid_r[0] <= borrowed_out && prod_op.owner == OWNER_BIN;
       for (int i = 1; i < PASS_DELAY; i++) begin
         pass_valid_r[i] <= pass_valid_r[i-1] && !flushed(
             i_flush_valid, i_flush_tag, pass_tag_r[i-1]
@@ -323,18 +417,34 @@ module vdf_mul
   end
 
   always_ff @(posedge i_clk) begin
-    pass_tag_r[0]  <= prod_op.tag;
-    pass_prod_r[0] <= prod[PROD_DIGITS*4-1:0];
+    pass_tag_r[0]     <= prod_op.tag;
+    pass_prod_r[0]    <= prod[PROD_DIGITS*4-1:0];
+    pass_residue_r[0] <= prod_op.prod_residue;
+    pass_error_r[0]   <= prod_op.check_error || borrowed_cut;
     for (int i = 1; i < PASS_DELAY; i++) begin
-      pass_tag_r[i]  <= pass_tag_r[i-1];
-      pass_prod_r[i] <= pass_prod_r[i-1];
+      pass_tag_r[i]     <= pass_tag_r[i-1];
+      pass_prod_r[i]    <= pass_prod_r[i-1];
+      pass_residue_r[i] <= pass_residue_r[i-1];
+      pass_error_r[i]   <= pass_error_r[i-1];
     end
   end
+
+  // The product is checked again where it leaves, so the verdict covers the delay line. The tree
+  // sits in the output budget of the port.
+  residue_t pass_prod_residue;
+
+  vdf_residue #(
+      .NUM_DIGITS(PROD_DIGITS)
+  ) u_pass_residue (
+      .i_digits (pass_prod_r[PASS_DELAY-1]),
+      .o_residue(pass_prod_residue)
+  );
 
   assign o_pass_valid = pass_valid_r[PASS_DELAY-1];
   assign o_bin_pass_valid = bin_pass_valid_r[PASS_DELAY-1];
   assign o_pass_prod = pass_prod_r[PASS_DELAY-1];
-  assign o_pass_error = 1'b0;
+  assign o_pass_error = (o_pass_valid || o_bin_pass_valid) && (pass_error_r[PASS_DELAY-1] ||
+      pass_prod_residue != pass_residue_r[PASS_DELAY-1]);
 
 `ifndef SYNTHESIS
   // one array input per cycle
@@ -363,6 +473,27 @@ module vdf_mul
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_valid, o_pass_valid, o_bin_pass_valid}
   ));
+
+  // prediction fields
+  a_check_finite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> op_nxt.check == !op_nxt.known);
+
+  a_check_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && op_nxt.check && !hi_zero |->
+      9'(check_distance) == 9'(shift_hi) + 9'(shift_lo) && check_prod_is_hi == prod_is_hi);
+
+  a_multiply_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !fma |-> check_distance == '0 && op_nxt.side_residue == '0);
+
+  a_borrowed_unchecked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      array_valid && array_kind == PASS_BORROWED |-> !array_op.check);
+
+  a_pass_error_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_error |-> o_pass_valid || o_bin_pass_valid);
 
   // borrowed product is 51 digits
   a_borrowed_width :

@@ -82,6 +82,7 @@ package vdf_mul_pkg;
     residue_t side_residue;
     align_shift_t check_distance;
     logic check_error;
+    logic check_prod_is_hi;
   } mul_op_t;
 
 endpackage

@@ -1,6 +1,7 @@
 module vdf_mul_sum
   import vdf_pkg::*;
   import vdf_mul_pkg::*;
+  import vdf_residue_pkg::*;
 (
     input  logic    i_clk,
     input  logic    i_rst_n,
@@ -14,6 +15,9 @@ module vdf_mul_sum
 );
 
   localparam int EXCESS_W = 6;
+  localparam int DISTANCE_W = ALIGN_SHIFT_W + 1;
+  localparam int TOP_W = EXCESS_W + 1;
+  localparam logic [HALF_W-1:0] HALF_NINES = {HALF_DIGITS{4'd9}};
 
   // alignment of product and addend
   window_t hi;
@@ -21,6 +25,7 @@ module vdf_mul_sum
   window_t hi_shifted;
   window_t lo_shifted;
   window_t dropped_mask;
+  window_t lo_dropped;
   logic lo_sticky;
 
   always_comb begin
@@ -34,7 +39,33 @@ module vdf_mul_sum
       lo_shifted   = lo >> {i_op.shift_lo, 2'b00};
       dropped_mask = ~({WINDOW_W{1'b1}} << {i_op.shift_lo, 2'b00});
     end
-    lo_sticky = |(lo & dropped_mask);
+    lo_dropped = lo & dropped_mask;
+    lo_sticky  = |lo_dropped;
+  end
+
+  residue_t dropped_residue;
+
+  vdf_residue #(
+      .NUM_DIGITS(WINDOW_DIGITS)
+  ) u_dropped_residue (
+      .i_digits (lo_dropped),
+      .o_residue(dropped_residue)
+  );
+
+  // Relative shift against the second copy. A zero larger term is not shifted at all, which is
+  // taken from the data so that the copy needs no digit count.
+  logic [DISTANCE_W-1:0] applied_distance;
+  logic [DISTANCE_W-1:0] expected_distance;
+  logic align_error;
+  mul_op_t align_op;
+
+  always_comb begin
+    applied_distance = DISTANCE_W'(i_op.shift_hi) + DISTANCE_W'(i_op.shift_lo);
+    expected_distance = hi == '0 ? '0 : DISTANCE_W'(i_op.check_distance);
+    align_error = i_op.check && (applied_distance != expected_distance ||
+        i_op.prod_is_hi != i_op.check_prod_is_hi);
+    align_op = i_op;
+    align_op.check_error = i_op.check_error || align_error;
   end
 
   logic    align_valid_r;
@@ -43,6 +74,7 @@ module vdf_mul_sum
   window_t align_y_r;
   logic    align_plus_r;
   logic    align_sticky_r;
+  residue_t align_dropped_residue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) align_valid_r <= 1'b0;
@@ -52,11 +84,39 @@ module vdf_mul_sum
   // An effective subtraction with sticky set leaves out the +1 of the ten's complement, which
   // subtracts one more unit in the last place and keeps the truncated difference exact.
   always_ff @(posedge i_clk) begin
-    align_op_r     <= i_op;
-    align_x_r      <= hi_shifted;
-    align_y_r      <= i_op.eff_sub ? nines_complement(lo_shifted) : lo_shifted;
-    align_plus_r   <= i_op.eff_sub && !lo_sticky;
-    align_sticky_r <= lo_sticky;
+    align_op_r              <= align_op;
+    align_x_r               <= hi_shifted;
+    align_y_r               <= i_op.eff_sub ? nines_complement(lo_shifted) : lo_shifted;
+    align_plus_r            <= i_op.eff_sub && !lo_sticky;
+    align_sticky_r          <= lo_sticky;
+    align_dropped_residue_r <= dropped_residue;
+  end
+
+  // Residue of the sum for either sign. The positive difference follows the sticky copy rather
+  // than the plus bit, so a flip of either one moves the record away from the prediction.
+  residue_t hi_residue;
+  residue_t lo_residue;
+  residue_t kept_residue;
+  residue_t positive_residue;
+  residue_t negative_residue;
+  logic window_spill;
+  mul_op_t low_op;
+
+  always_comb begin
+    hi_residue   = align_op_r.prod_is_hi ? align_op_r.prod_residue : align_op_r.side_residue;
+    lo_residue   = align_op_r.prod_is_hi ? align_op_r.side_residue : align_op_r.prod_residue;
+    kept_residue = mod9_sub(lo_residue, align_dropped_residue_r);
+    if (align_op_r.eff_sub)
+      positive_residue = mod9_sub(mod9_sub(hi_residue, kept_residue), residue_t'(align_sticky_r));
+    else positive_residue = mod9_add(hi_residue, kept_residue);
+    negative_residue = mod9_sub(kept_residue, hi_residue);
+
+    // a decimal64 sum never reaches the high half
+    window_spill = align_op_r.check && !align_op_r.d128 &&
+        (align_x_r[WINDOW_W-1:HALF_W] != '0 ||
+         align_y_r[WINDOW_W-1:HALF_W] != (align_op_r.eff_sub ? HALF_NINES : '0));
+    low_op = align_op_r;
+    low_op.check_error = align_op_r.check_error || window_spill;
   end
 
   // low half of the sum
@@ -76,16 +136,18 @@ module vdf_mul_sum
       .o_carry_plus(low_carry_plus)
   );
 
-  logic                 low_valid_r;
-  mul_op_t              low_op_r;
-  logic    [HALF_W-1:0] low_sum_r;
-  logic    [HALF_W-1:0] low_sum_plus_r;
-  logic                 low_carry_r;
-  logic                 low_carry_plus_r;
-  logic    [HALF_W-1:0] low_x_high_r;
-  logic    [HALF_W-1:0] low_y_high_r;
-  logic                 low_plus_r;
-  logic                 low_sticky_r;
+  logic                  low_valid_r;
+  mul_op_t               low_op_r;
+  logic     [HALF_W-1:0] low_sum_r;
+  logic     [HALF_W-1:0] low_sum_plus_r;
+  logic                  low_carry_r;
+  logic                  low_carry_plus_r;
+  logic     [HALF_W-1:0] low_x_high_r;
+  logic     [HALF_W-1:0] low_y_high_r;
+  logic                  low_plus_r;
+  logic                  low_sticky_r;
+  residue_t              low_positive_residue_r;
+  residue_t              low_negative_residue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) low_valid_r <= 1'b0;
@@ -93,15 +155,17 @@ module vdf_mul_sum
   end
 
   always_ff @(posedge i_clk) begin
-    low_op_r         <= align_op_r;
-    low_sum_r        <= low_sum;
-    low_sum_plus_r   <= low_sum_plus;
-    low_carry_r      <= low_carry;
-    low_carry_plus_r <= low_carry_plus;
-    low_x_high_r     <= align_x_r[WINDOW_W-1:HALF_W];
-    low_y_high_r     <= align_y_r[WINDOW_W-1:HALF_W];
-    low_plus_r       <= align_plus_r;
-    low_sticky_r     <= align_sticky_r;
+    low_op_r               <= low_op;
+    low_sum_r              <= low_sum;
+    low_sum_plus_r         <= low_sum_plus;
+    low_carry_r            <= low_carry;
+    low_carry_plus_r       <= low_carry_plus;
+    low_x_high_r           <= align_x_r[WINDOW_W-1:HALF_W];
+    low_y_high_r           <= align_y_r[WINDOW_W-1:HALF_W];
+    low_plus_r             <= align_plus_r;
+    low_sticky_r           <= align_sticky_r;
+    low_positive_residue_r <= positive_residue;
+    low_negative_residue_r <= negative_residue;
   end
 
   // high half, decimal128 only
@@ -129,6 +193,8 @@ module vdf_mul_sum
   logic    wide_carry_plus_r;
   logic    wide_plus_r;
   logic    wide_sticky_r;
+  residue_t wide_positive_residue_r;
+  residue_t wide_negative_residue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wide_valid_r <= 1'b0;
@@ -146,6 +212,8 @@ module vdf_mul_sum
     wide_carry_plus_r <= low_carry_plus_r ? high_carry_plus : high_carry;
     wide_plus_r <= low_plus_r;
     wide_sticky_r <= low_sticky_r;
+    wide_positive_residue_r <= low_positive_residue_r;
+    wide_negative_residue_r <= low_negative_residue_r;
   end
 
   // sign and magnitude
@@ -157,6 +225,11 @@ module vdf_mul_sum
   logic    finished_carry_plus;
   logic    finished_plus;
   logic    finished_sticky;
+  residue_t finished_positive_residue;
+  residue_t finished_negative_residue;
+  residue_t finished_residue;
+  logic    carry_error;
+  mul_op_t checked_op;
   logic    carry_out;
   logic    negative;
   window_t magnitude;
@@ -166,38 +239,49 @@ module vdf_mul_sum
   // formats never meet here
   always_comb begin
     if (wide_valid_r) begin
-      finished_op         = wide_op_r;
-      finished_sum        = wide_sum_r;
-      finished_sum_plus   = wide_sum_plus_r;
-      finished_carry      = wide_carry_r;
-      finished_carry_plus = wide_carry_plus_r;
-      finished_plus       = wide_plus_r;
-      finished_sticky     = wide_sticky_r;
+      finished_op               = wide_op_r;
+      finished_sum              = wide_sum_r;
+      finished_sum_plus         = wide_sum_plus_r;
+      finished_carry            = wide_carry_r;
+      finished_carry_plus       = wide_carry_plus_r;
+      finished_plus             = wide_plus_r;
+      finished_sticky           = wide_sticky_r;
+      finished_positive_residue = wide_positive_residue_r;
+      finished_negative_residue = wide_negative_residue_r;
     end else begin
-      finished_op         = low_op_r;
-      finished_sum        = WINDOW_W'(low_sum_r);
-      finished_sum_plus   = WINDOW_W'(low_sum_plus_r);
-      finished_carry      = low_carry_r;
-      finished_carry_plus = low_carry_plus_r;
-      finished_plus       = low_plus_r;
-      finished_sticky     = low_sticky_r;
+      finished_op               = low_op_r;
+      finished_sum              = WINDOW_W'(low_sum_r);
+      finished_sum_plus         = WINDOW_W'(low_sum_plus_r);
+      finished_carry            = low_carry_r;
+      finished_carry_plus       = low_carry_plus_r;
+      finished_plus             = low_plus_r;
+      finished_sticky           = low_sticky_r;
+      finished_positive_residue = low_positive_residue_r;
+      finished_negative_residue = low_negative_residue_r;
     end
     carry_out = finished_plus ? finished_carry_plus : finished_carry;
     negative  = finished_op.eff_sub && !carry_out;
     if (negative) magnitude = nines_complement(finished_sum);
     else magnitude = finished_plus ? finished_sum_plus : finished_sum;
     if (!finished_op.d128) magnitude[WINDOW_W-1:HALF_W] = '0;
+
+    // an effective addition never carries out of the window
+    finished_residue = negative ? finished_negative_residue : finished_positive_residue;
+    carry_error = finished_op.check && !finished_op.eff_sub && carry_out;
+    checked_op = finished_op;
+    checked_op.check_error = finished_op.check_error || carry_error;
   end
 
-  logic                 norm_valid_r;
+  logic                  norm_valid_r;
   // the alignment fields are spent by now
   /* verilator lint_off UNUSEDSIGNAL */
-  mul_op_t              norm_op_r;
+  mul_op_t               norm_op_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  window_t              norm_magnitude_r;
-  logic    [LEAD_W-1:0] norm_lead_r;
-  logic                 norm_sticky_r;
-  logic                 norm_negative_r;
+  window_t               norm_magnitude_r;
+  logic     [LEAD_W-1:0] norm_lead_r;
+  logic                  norm_sticky_r;
+  logic                  norm_negative_r;
+  residue_t              norm_residue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) norm_valid_r <= 1'b0;
@@ -210,28 +294,48 @@ module vdf_mul_sum
   end
 
   always_ff @(posedge i_clk) begin
-    norm_op_r        <= finished_op;
+    norm_op_r        <= checked_op;
     norm_magnitude_r <= magnitude;
     norm_lead_r      <= digit_count(magnitude);
     norm_sticky_r    <= finished_sticky;
     norm_negative_r  <= negative;
+    norm_residue_r   <= finished_residue;
   end
 
   // keep the leading p+2 digits
   logic [EXCESS_W-1:0] excess;
+  logic [TOP_W-1:0] kept_top;
   rcoef_t kept;
   window_t excess_mask;
+  window_t cut_mask;
+  window_t excess_digits;
   logic sticky;
   logic zero;
+  logic cut_error;
 
   always_comb begin
     if (norm_lead_r > LEAD_W'(RND_DIGITS)) excess = EXCESS_W'(norm_lead_r - LEAD_W'(RND_DIGITS));
     else excess = '0;
     kept = RCOEF_W'(norm_magnitude_r >> {excess, 2'b00});
     excess_mask = ~({WINDOW_W{1'b1}} << {excess, 2'b00});
-    sticky = norm_sticky_r || |(norm_magnitude_r & excess_mask);
+    excess_digits = norm_magnitude_r & excess_mask;
+    sticky = norm_sticky_r || |excess_digits;
     zero = norm_lead_r == '0 && !norm_sticky_r;
+
+    // digits above the kept ones never occur
+    kept_top = TOP_W'(excess) + TOP_W'(RND_DIGITS);
+    cut_mask = {WINDOW_W{1'b1}} << {kept_top, 2'b00};
+    cut_error = norm_op_r.check && |(norm_magnitude_r & cut_mask);
   end
+
+  residue_t excess_residue;
+
+  vdf_residue #(
+      .NUM_DIGITS(WINDOW_DIGITS)
+  ) u_excess_residue (
+      .i_digits (excess_digits),
+      .o_residue(excess_residue)
+  );
 
   // result record
   rnd_t result;
@@ -247,6 +351,7 @@ module vdf_mul_sum
     result.bid = norm_op_r.bid;
     result.rmode = norm_op_r.rmode;
     result.flags = norm_op_r.flags;
+    result.check_error = norm_op_r.check_error || cut_error;
     if (norm_op_r.known) begin
       result.cls  = norm_op_r.cls;
       result.sign = norm_op_r.sign;
@@ -257,6 +362,8 @@ module vdf_mul_sum
       result.sticky = sticky;
       result.exp = norm_op_r.exp + EXP_W'(excess);
       result.pref_exp = norm_op_r.pref_exp;
+      result.check = norm_op_r.check;
+      result.residue = mod9_sub(norm_residue_r, excess_residue);
       if (zero) result.sign = norm_op_r.eff_sub ? norm_op_r.rmode == RM_DOWN : norm_op_r.hi_sign;
       else result.sign = norm_negative_r ? norm_op_r.lo_sign : norm_op_r.hi_sign;
     end
@@ -287,6 +394,10 @@ module vdf_mul_sum
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       norm_valid_r && !norm_op_r.known && norm_sticky_r |->
       norm_lead_r > (norm_op_r.d128 ? LEAD_W'(DIGITS) : LEAD_W'(DIGITS_D64)));
+
+  // records of known results are never checked
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_rnd.check |-> o_rnd.cls inside {CLS_FINITE, CLS_ZERO});
 
   // effective addition never carries out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
