@@ -36,6 +36,7 @@ module tb_mul;
   logic  out_pass_valid;
   logic  out_bin_pass_valid;
   prod_t out_pass_prod;
+  logic  out_pass_error;
   logic  out_valid;
   rnd_t  out_rnd;
 
@@ -53,6 +54,7 @@ module tb_mul;
       .o_pass_valid    (out_pass_valid),
       .o_bin_pass_valid(out_bin_pass_valid),
       .o_pass_prod     (out_pass_prod),
+      .o_pass_error    (out_pass_error),
       .o_valid         (out_valid),
       .o_rnd           (out_rnd)
   );
@@ -140,6 +142,20 @@ module tb_mul;
     return "";
   endfunction
 
+  function automatic int digit_sum_mod9(rcoef_t coef);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < RND_DIGITS; i++) sum += int'(coef[4*i+:4]);
+    return sum % 9;
+  endfunction
+
+  function automatic int significant_digits(rcoef_t coef);
+    int count;
+    count = 0;
+    for (int i = 0; i < RND_DIGITS; i++) if (coef[4*i+:4] != 4'd0) count = i + 1;
+    return count;
+  endfunction
+
   function automatic string record_error(rnd_t record, expect_t entry);
     if (record.tag !== entry.ctl.tag || record.cb_idx !== entry.ctl.cb_idx ||
         record.dst_en !== entry.ctl.dst_en || record.dst !== entry.ctl.dst ||
@@ -153,6 +169,13 @@ module tb_mul;
     end
     if (record.cls !== entry.cls)
       return $sformatf("class %0d, expected %0d", record.cls, entry.cls);
+    if (record.check_error !== 1'b0) return "check error";
+    if (record.check !== (entry.cls inside {CLS_FINITE, CLS_ZERO})) return "check bit";
+    if (record.check && int'(record.residue) != digit_sum_mod9(record.coef))
+      return $sformatf("residue %0d, coefficient %0d", record.residue, digit_sum_mod9(record.coef));
+    if (record.check && record.sticky &&
+        significant_digits(record.coef) <= (record.d128 ? DIGITS : DIGITS_D64))
+      return "sticky below p+1 digits";
     if (record.flags !== entry.flags)
       return $sformatf("flags %h, expected %h", record.flags, entry.flags);
     if (record.sign !== entry.sign) return "sign";
@@ -188,6 +211,8 @@ module tb_mul;
         if (out_pass_valid !== !entry.bin_pass || out_bin_pass_valid !== entry.bin_pass ||
             out_valid !== 1'b0) begin
           fail($sformatf("line %0d: no product, or the valid of the other owner", entry.line));
+        end else if (out_pass_error !== 1'b0) begin
+          fail($sformatf("line %0d: pass verdict failed", entry.line));
         end else if (out_pass_prod !== entry.prod) begin
           fail($sformatf("line %0d: product %h", entry.line, out_pass_prod));
           $display("tb_mul:   expected %h", entry.prod);
