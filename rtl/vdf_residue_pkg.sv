@@ -29,16 +29,4 @@ package vdf_residue_pkg;
     return mod9_sub(residue_t'(product[2:0]), residue_t'(product[2*RESIDUE_W-2:3]));
   endfunction
 
-  // a BCD digit counts with its binary value, so a digit above 9 still moves the residue
-  function automatic residue_t bcd_digit_residue(digit_t digit);
-    return mod9_fold({1'b0, digit});
-  endfunction
-
-  function automatic residue_t code4221_digit_residue(digit_t code);
-    logic [RESIDUE_W:0] value;
-    value = {2'b00, code[3], 2'b00} + {3'b000, code[2], 1'b0} + {3'b000, code[1], 1'b0} +
-        {4'b0000, code[0]};
-    return mod9_fold(value);
-  endfunction
-
 endpackage

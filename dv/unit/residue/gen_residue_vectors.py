@@ -69,9 +69,6 @@ def function_vectors():
         lines.append(f"F neg {a} 0 {-a % MODULUS}")
     for value in range(2 * MODULUS):
         lines.append(f"F fold {value} 0 {value % MODULUS}")
-    for digit in range(16):
-        lines.append(f"F bcd {digit} 0 {digit_weight(BCD, digit) % MODULUS}")
-        lines.append(f"F c4221 {digit} 0 {digit_weight(CODE_4221, digit) % MODULUS}")
     return lines
 
 

@@ -5,18 +5,16 @@ module tb_residue;
 
   localparam int MAX_DIGITS = 70;
   localparam int NUM_CODES = 2;
-  localparam int NUM_FUNCTIONS = 7;
+  localparam int NUM_FUNCTIONS = 5;
   localparam string FUNCTION_NAME[NUM_FUNCTIONS] = '{
       "add",
       "sub",
       "mul",
       "neg",
-      "fold",
-      "bcd",
-      "c4221"
+      "fold"
   };
   // size of each function's input domain, so that a short vector file cannot pass
-  localparam int FUNCTION_DOMAIN[NUM_FUNCTIONS] = '{81, 81, 81, 9, 18, 16, 16};
+  localparam int FUNCTION_DOMAIN[NUM_FUNCTIONS] = '{81, 81, 81, 9, 18};
 
   logic     [4*MAX_DIGITS-1:0] digits  [NUM_CODES][MAX_DIGITS+1];
   residue_t                    residues[NUM_CODES][MAX_DIGITS+1];
@@ -49,9 +47,7 @@ module tb_residue;
       1: return mod9_sub(residue_t'(a), residue_t'(b));
       2: return mod9_mul(residue_t'(a), residue_t'(b));
       3: return mod9_neg(residue_t'(a));
-      4: return mod9_fold((RESIDUE_W + 1)'(a));
-      5: return bcd_digit_residue(digit_t'(a));
-      default: return code4221_digit_residue(digit_t'(a));
+      default: return mod9_fold((RESIDUE_W + 1)'(a));
     endcase
   endfunction
 
