@@ -31,6 +31,24 @@ module vdf_mul
   localparam int DISTANCE_MAX = 2 * WINDOW_DIGITS;
   localparam int DIFF_W = EXP_W + 2;
   localparam int HOLD_DIGITS = DIGITS + MUL_B_DIGITS;
+  localparam int HIGH_DIGITS = DIGITS - DIGITS_D64;
+  localparam int NUM_OPERANDS = 3;
+  localparam int PRODUCT_INDEX_W = 2 * RESIDUE_W;
+
+  // residue products by table, which is far shallower than the multiplier form
+  function automatic logic [2**PRODUCT_INDEX_W-1:0][RESIDUE_W-1:0] product_table();
+    logic [2**PRODUCT_INDEX_W-1:0][RESIDUE_W-1:0] entries;
+    for (int i = 0; i < 2 ** PRODUCT_INDEX_W; i++) begin
+      entries[i] = RESIDUE_W'(((i >> RESIDUE_W) * (i % (2 ** RESIDUE_W))) % 9);
+    end
+    return entries;
+  endfunction
+
+  localparam logic [2**PRODUCT_INDEX_W-1:0][RESIDUE_W-1:0] PRODUCT_TABLE = product_table();
+
+  function automatic residue_t residue_product(residue_t x, residue_t y);
+    return PRODUCT_TABLE[{x, y}];
+  endfunction
 
   // operand classes
   // the source format, immediate and hold fields and the non-canonical flags are not used here
@@ -174,30 +192,31 @@ module vdf_mul
   end
 
   // operand residues
-  residue_t a_residue;
-  residue_t b_residue;
-  residue_t c_residue;
+  // A decimal64 coefficient has no digit above 16, so the short trees give its residue in time for
+  // the array. The full residues of a decimal128 operation are registered for its second pass.
+  coef_t    operand_coef        [NUM_OPERANDS];
+  residue_t operand_low_residue [NUM_OPERANDS];
+  residue_t operand_high_residue[NUM_OPERANDS];
 
-  vdf_residue #(
-      .NUM_DIGITS(DIGITS)
-  ) u_a_residue (
-      .i_digits (a.coef),
-      .o_residue(a_residue)
-  );
+  assign operand_coef[0] = a.coef;
+  assign operand_coef[1] = b.coef;
+  assign operand_coef[2] = c.coef;
 
-  vdf_residue #(
-      .NUM_DIGITS(DIGITS)
-  ) u_b_residue (
-      .i_digits (b.coef),
-      .o_residue(b_residue)
-  );
+  for (genvar k = 0; k < NUM_OPERANDS; k++) begin : g_operand
+    vdf_residue #(
+        .NUM_DIGITS(DIGITS_D64)
+    ) u_low_residue (
+        .i_digits (operand_coef[k][DIGITS_D64*4-1:0]),
+        .o_residue(operand_low_residue[k])
+    );
 
-  vdf_residue #(
-      .NUM_DIGITS(DIGITS)
-  ) u_c_residue (
-      .i_digits (c.coef),
-      .o_residue(c_residue)
-  );
+    vdf_residue #(
+        .NUM_DIGITS(HIGH_DIGITS)
+    ) u_high_residue (
+        .i_digits (operand_coef[k][COEF_W-1:DIGITS_D64*4]),
+        .o_residue(operand_high_residue[k])
+    );
+  end
 
   // Second addend alignment, from the exponents alone. It is kept apart from the distance above
   // so that the sum stage can compare the two copies at the shifters.
@@ -240,19 +259,22 @@ module vdf_mul
     op_nxt.exp = hi_zero ? lo_exp : hi_exp - EXP_W'(shift_hi);
     op_nxt.pref_exp = (fma && add_exp < prod_exp) ? add_exp : prod_exp;
     op_nxt.check = !known;
-    op_nxt.prod_residue = mod9_mul(a_residue, b_residue);
-    op_nxt.side_residue = fma && !known ? c_residue : '0;
+    op_nxt.prod_residue = residue_product(operand_low_residue[0], operand_low_residue[1]);
+    op_nxt.side_residue = fma && !known ? operand_low_residue[2] : '0;
     op_nxt.check_distance = check_distance;
     op_nxt.check_prod_is_hi = check_prod_is_hi;
   end
 
   // decimal128 second pass
-  logic                      hold_valid_r;
-  mul_op_t                   hold_op_r;
-  coef_t                     hold_a_r;
-  mul_b_t                    hold_b_r;
-  logic    [HOLD_DIGITS-1:0] hold_parity_r;
-  logic    [HOLD_DIGITS-1:0] hold_parity_nxt;
+  logic                       hold_valid_r;
+  mul_op_t                    hold_op_r;
+  coef_t                      hold_a_r;
+  mul_b_t                     hold_b_r;
+  logic     [HOLD_DIGITS-1:0] hold_parity_r;
+  logic     [HOLD_DIGITS-1:0] hold_parity_nxt;
+  residue_t                   hold_low_residue_r [NUM_OPERANDS];
+  residue_t                   hold_high_residue_r[NUM_OPERANDS];
+  logic                       hold_side_r;
 
   always_comb begin
     for (int i = 0; i < DIGITS; i++) hold_parity_nxt[i] = ^a.coef[4*i+:4];
@@ -270,6 +292,9 @@ module vdf_mul
       hold_a_r <= a.coef;
       hold_b_r <= b.coef[MUL_B_DIGITS*4-1:0];
       hold_parity_r <= hold_parity_nxt;
+      hold_low_residue_r <= operand_low_residue;
+      hold_high_residue_r <= operand_high_residue;
+      hold_side_r <= fma && !known;
     end
   end
 
@@ -296,21 +321,45 @@ module vdf_mul
     borrowed = i_bin_pass_valid ? i_bin_pass : i_pass;
   end
 
-  residue_t borrowed_a_residue;
-  residue_t borrowed_b_residue;
+  // each source has its own trees, so no select comes ahead of them
+  residue_t pass_a_residue;
+  residue_t pass_b_residue;
+  residue_t bin_pass_a_residue;
+  residue_t bin_pass_b_residue;
+  residue_t borrowed_residue;
 
   vdf_residue #(
       .NUM_DIGITS(DIGITS)
-  ) u_borrowed_a_residue (
-      .i_digits (borrowed.a),
-      .o_residue(borrowed_a_residue)
+  ) u_pass_a_residue (
+      .i_digits (i_pass.a),
+      .o_residue(pass_a_residue)
   );
 
   vdf_residue #(
       .NUM_DIGITS(MUL_B_DIGITS)
-  ) u_borrowed_b_residue (
-      .i_digits (borrowed.b),
-      .o_residue(borrowed_b_residue)
+  ) u_pass_b_residue (
+      .i_digits (i_pass.b),
+      .o_residue(pass_b_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(DIGITS)
+  ) u_bin_pass_a_residue (
+      .i_digits (i_bin_pass.a),
+      .o_residue(bin_pass_a_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(MUL_B_DIGITS)
+  ) u_bin_pass_b_residue (
+      .i_digits (i_bin_pass.b),
+      .o_residue(bin_pass_b_residue)
+  );
+
+  assign borrowed_residue = i_bin_pass_valid ? residue_product(
+      bin_pass_a_residue, bin_pass_b_residue
+  ) : residue_product(
+      pass_a_residue, pass_b_residue
   );
 
   // array input
@@ -327,19 +376,28 @@ module vdf_mul
     array_a     = a.coef;
     array_b     = ctl.d128 ? b.coef[2*MUL_B_DIGITS*4-1:MUL_B_DIGITS*4] : b.coef[MUL_B_DIGITS*4-1:0];
     if (hold_valid_r) begin
-      array_valid          = 1'b1;
-      array_kind           = PASS_LOW;
-      array_op             = hold_op_r;
+      array_valid = 1'b1;
+      array_kind = PASS_LOW;
+      array_op = hold_op_r;
+      array_op.prod_residue = residue_product(
+        mod9_add(
+          hold_low_residue_r[0], hold_high_residue_r[0]
+        ),
+        mod9_add(
+          hold_low_residue_r[1], hold_high_residue_r[1])
+      );
+      array_op.side_residue = hold_side_r ?
+          mod9_add(hold_low_residue_r[2], hold_high_residue_r[2]) : '0;
       array_op.check_error = hold_op_r.check_error || hold_error;
-      array_a              = hold_a_r;
-      array_b              = hold_b_r;
+      array_a = hold_a_r;
+      array_b = hold_b_r;
     end else if (borrowed_valid) begin
       array_valid = 1'b1;
       array_kind = PASS_BORROWED;
       array_op = '0;
       array_op.tag = borrowed.tag;
       array_op.owner = i_bin_pass_valid ? OWNER_BIN : OWNER_ELEM;
-      array_op.prod_residue = mod9_mul(borrowed_a_residue, borrowed_b_residue);
+      array_op.prod_residue = borrowed_residue;
       array_a = borrowed.a;
       array_b = borrowed.b;
     end
@@ -380,12 +438,12 @@ module vdf_mul
   );
 
   // borrowed product delay, one valid per owner
-  logic     pass_valid_r    [PASS_DELAY];
-  logic     bin_pass_valid_r[PASS_DELAY];
-  tag_t     pass_tag_r      [PASS_DELAY];
-  prod_t    pass_prod_r     [PASS_DELAY];
-  residue_t pass_residue_r  [PASS_DELAY];
-  logic     pass_error_r    [PASS_DELAY];
+  logic     pass_valid_r    [  PASS_DELAY];
+  logic     bin_pass_valid_r[  PASS_DELAY];
+  tag_t     pass_tag_r      [  PASS_DELAY];
+  prod_t    pass_prod_r     [  PASS_DELAY];
+  residue_t pass_residue_r  [PASS_DELAY-1];
+  logic     pass_error_r    [  PASS_DELAY];
   logic     borrowed_out;
   logic     borrowed_cut;
 
@@ -416,35 +474,50 @@ module vdf_mul
     end
   end
 
+  // The product is checked against its prediction one register before it leaves, and the last
+  // register by parity per digit, which fits the output budget of the port.
+  residue_t                   pass_prod_residue;
+  logic     [PROD_DIGITS-1:0] pass_parity_nxt;
+  logic     [PROD_DIGITS-1:0] pass_parity_r;
+  logic     [PROD_DIGITS-1:0] pass_parity_fail;
+
+  vdf_residue #(
+      .NUM_DIGITS(PROD_DIGITS)
+  ) u_pass_residue (
+      .i_digits (pass_prod_r[PASS_DELAY-2]),
+      .o_residue(pass_prod_residue)
+  );
+
+  always_comb begin
+    for (int i = 0; i < PROD_DIGITS; i++) begin
+      pass_parity_nxt[i]  = ^pass_prod_r[PASS_DELAY-2][4*i+:4];
+      pass_parity_fail[i] = (^pass_prod_r[PASS_DELAY-1][4*i+:4]) != pass_parity_r[i];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     pass_tag_r[0]     <= prod_op.tag;
     pass_prod_r[0]    <= prod[PROD_DIGITS*4-1:0];
     pass_residue_r[0] <= prod_op.prod_residue;
     pass_error_r[0]   <= prod_op.check_error || borrowed_cut;
     for (int i = 1; i < PASS_DELAY; i++) begin
-      pass_tag_r[i]     <= pass_tag_r[i-1];
-      pass_prod_r[i]    <= pass_prod_r[i-1];
+      pass_tag_r[i]  <= pass_tag_r[i-1];
+      pass_prod_r[i] <= pass_prod_r[i-1];
+    end
+    for (int i = 1; i < PASS_DELAY - 1; i++) begin
       pass_residue_r[i] <= pass_residue_r[i-1];
       pass_error_r[i]   <= pass_error_r[i-1];
     end
+    pass_error_r[PASS_DELAY-1] <= pass_error_r[PASS_DELAY-2] ||
+        pass_prod_residue != pass_residue_r[PASS_DELAY-2];
+    pass_parity_r <= pass_parity_nxt;
   end
-
-  // The product is checked again where it leaves, so the verdict covers the delay line. The tree
-  // sits in the output budget of the port.
-  residue_t pass_prod_residue;
-
-  vdf_residue #(
-      .NUM_DIGITS(PROD_DIGITS)
-  ) u_pass_residue (
-      .i_digits (pass_prod_r[PASS_DELAY-1]),
-      .o_residue(pass_prod_residue)
-  );
 
   assign o_pass_valid = pass_valid_r[PASS_DELAY-1];
   assign o_bin_pass_valid = bin_pass_valid_r[PASS_DELAY-1];
   assign o_pass_prod = pass_prod_r[PASS_DELAY-1];
-  assign o_pass_error = (o_pass_valid || o_bin_pass_valid) && (pass_error_r[PASS_DELAY-1] ||
-      pass_prod_residue != pass_residue_r[PASS_DELAY-1]);
+  assign o_pass_error = (o_pass_valid || o_bin_pass_valid) &&
+      (pass_error_r[PASS_DELAY-1] || |pass_parity_fail);
 
 `ifndef SYNTHESIS
   // one array input per cycle

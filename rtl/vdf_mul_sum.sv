@@ -17,6 +17,7 @@ module vdf_mul_sum
   localparam int EXCESS_W = 6;
   localparam int DISTANCE_W = ALIGN_SHIFT_W + 1;
   localparam int TOP_W = EXCESS_W + 1;
+  localparam int EXCESS_DIGITS = WINDOW_DIGITS - RND_DIGITS;
   localparam logic [HALF_W-1:0] HALF_NINES = {HALF_DIGITS{4'd9}};
 
   // alignment of product and addend
@@ -43,13 +44,22 @@ module vdf_mul_sum
     lo_sticky  = |lo_dropped;
   end
 
-  residue_t dropped_residue;
+  // two halves, added a stage later to keep the tree short
+  residue_t dropped_low_residue;
+  residue_t dropped_high_residue;
 
   vdf_residue #(
-      .NUM_DIGITS(WINDOW_DIGITS)
-  ) u_dropped_residue (
-      .i_digits (lo_dropped),
-      .o_residue(dropped_residue)
+      .NUM_DIGITS(HALF_DIGITS)
+  ) u_dropped_low_residue (
+      .i_digits (lo_dropped[HALF_W-1:0]),
+      .o_residue(dropped_low_residue)
+  );
+
+  vdf_residue #(
+      .NUM_DIGITS(HALF_DIGITS)
+  ) u_dropped_high_residue (
+      .i_digits (lo_dropped[WINDOW_W-1:HALF_W]),
+      .o_residue(dropped_high_residue)
   );
 
   // Relative shift against the second copy. A zero larger term is not shifted at all, which is
@@ -74,7 +84,8 @@ module vdf_mul_sum
   window_t align_y_r;
   logic    align_plus_r;
   logic    align_sticky_r;
-  residue_t align_dropped_residue_r;
+  residue_t align_dropped_low_residue_r;
+  residue_t align_dropped_high_residue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) align_valid_r <= 1'b0;
@@ -84,12 +95,13 @@ module vdf_mul_sum
   // An effective subtraction with sticky set leaves out the +1 of the ten's complement, which
   // subtracts one more unit in the last place and keeps the truncated difference exact.
   always_ff @(posedge i_clk) begin
-    align_op_r              <= align_op;
-    align_x_r               <= hi_shifted;
-    align_y_r               <= i_op.eff_sub ? nines_complement(lo_shifted) : lo_shifted;
-    align_plus_r            <= i_op.eff_sub && !lo_sticky;
-    align_sticky_r          <= lo_sticky;
-    align_dropped_residue_r <= dropped_residue;
+    align_op_r                   <= align_op;
+    align_x_r                    <= hi_shifted;
+    align_y_r                    <= i_op.eff_sub ? nines_complement(lo_shifted) : lo_shifted;
+    align_plus_r                 <= i_op.eff_sub && !lo_sticky;
+    align_sticky_r               <= lo_sticky;
+    align_dropped_low_residue_r  <= dropped_low_residue;
+    align_dropped_high_residue_r <= dropped_high_residue;
   end
 
   // Residue of the sum for either sign. The positive difference follows the sticky copy rather
@@ -103,9 +115,10 @@ module vdf_mul_sum
   mul_op_t low_op;
 
   always_comb begin
-    hi_residue   = align_op_r.prod_is_hi ? align_op_r.prod_residue : align_op_r.side_residue;
-    lo_residue   = align_op_r.prod_is_hi ? align_op_r.side_residue : align_op_r.prod_residue;
-    kept_residue = mod9_sub(lo_residue, align_dropped_residue_r);
+    hi_residue = align_op_r.prod_is_hi ? align_op_r.prod_residue : align_op_r.side_residue;
+    lo_residue = align_op_r.prod_is_hi ? align_op_r.side_residue : align_op_r.prod_residue;
+    kept_residue =
+        mod9_sub(mod9_sub(lo_residue, align_dropped_low_residue_r), align_dropped_high_residue_r);
     if (align_op_r.eff_sub)
       positive_residue = mod9_sub(mod9_sub(hi_residue, kept_residue), residue_t'(align_sticky_r));
     else positive_residue = mod9_add(hi_residue, kept_residue);
@@ -233,6 +246,8 @@ module vdf_mul_sum
   logic    carry_out;
   logic    negative;
   window_t magnitude;
+  logic [LEAD_W-1:0] lead;
+  logic [EXCESS_DIGITS-1:0] excess_select;
 
   assign short_valid = low_valid_r && !low_op_r.d128;
 
@@ -270,18 +285,23 @@ module vdf_mul_sum
     carry_error = finished_op.check && !finished_op.eff_sub && carry_out;
     checked_op = finished_op;
     checked_op.check_error = finished_op.check_error || carry_error;
+
+    // digits the reduction will drop, decoded a stage early for the residue
+    lead = digit_count(magnitude);
+    for (int i = 0; i < EXCESS_DIGITS; i++) excess_select[i] = lead > LEAD_W'(i + RND_DIGITS);
   end
 
-  logic                  norm_valid_r;
+  logic                         norm_valid_r;
   // the alignment fields are spent by now
   /* verilator lint_off UNUSEDSIGNAL */
-  mul_op_t               norm_op_r;
+  mul_op_t                      norm_op_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  window_t               norm_magnitude_r;
-  logic     [LEAD_W-1:0] norm_lead_r;
-  logic                  norm_sticky_r;
-  logic                  norm_negative_r;
-  residue_t              norm_residue_r;
+  window_t                      norm_magnitude_r;
+  logic     [       LEAD_W-1:0] norm_lead_r;
+  logic                         norm_sticky_r;
+  logic                         norm_negative_r;
+  residue_t                     norm_residue_r;
+  logic     [EXCESS_DIGITS-1:0] norm_excess_select_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) norm_valid_r <= 1'b0;
@@ -294,12 +314,13 @@ module vdf_mul_sum
   end
 
   always_ff @(posedge i_clk) begin
-    norm_op_r        <= checked_op;
-    norm_magnitude_r <= magnitude;
-    norm_lead_r      <= digit_count(magnitude);
-    norm_sticky_r    <= finished_sticky;
-    norm_negative_r  <= negative;
-    norm_residue_r   <= finished_residue;
+    norm_op_r            <= checked_op;
+    norm_magnitude_r     <= magnitude;
+    norm_lead_r          <= lead;
+    norm_sticky_r        <= finished_sticky;
+    norm_negative_r      <= negative;
+    norm_residue_r       <= finished_residue;
+    norm_excess_select_r <= excess_select;
   end
 
   // keep the leading p+2 digits
@@ -308,7 +329,7 @@ module vdf_mul_sum
   rcoef_t kept;
   window_t excess_mask;
   window_t cut_mask;
-  window_t excess_digits;
+  logic [EXCESS_DIGITS*4-1:0] excess_digits;
   logic sticky;
   logic zero;
   logic cut_error;
@@ -318,8 +339,9 @@ module vdf_mul_sum
     else excess = '0;
     kept = RCOEF_W'(norm_magnitude_r >> {excess, 2'b00});
     excess_mask = ~({WINDOW_W{1'b1}} << {excess, 2'b00});
-    excess_digits = norm_magnitude_r & excess_mask;
-    sticky = norm_sticky_r || |excess_digits;
+    sticky = norm_sticky_r || |(norm_magnitude_r & excess_mask);
+    for (int i = 0; i < EXCESS_DIGITS; i++)
+    excess_digits[4*i+:4] = norm_excess_select_r[i] ? norm_magnitude_r[4*i+:4] : 4'd0;
     zero = norm_lead_r == '0 && !norm_sticky_r;
 
     // digits above the kept ones never occur
@@ -331,7 +353,7 @@ module vdf_mul_sum
   residue_t excess_residue;
 
   vdf_residue #(
-      .NUM_DIGITS(WINDOW_DIGITS)
+      .NUM_DIGITS(EXCESS_DIGITS)
   ) u_excess_residue (
       .i_digits (excess_digits),
       .o_residue(excess_residue)
