@@ -113,6 +113,8 @@ The value of a finite record is ``(-1)^sign * coef * 10^exp``, where ``coef`` ho
      - data exception and illegal operation, which always trap
    * - ``int_val``
      - integer result of the integer and status kinds
+   * - ``check``, ``residue``, ``check_error``
+     - predicted coefficient residue and failure of the datapath check (see *Residue checking*)
 
 vdf_round applies the direction, the preferred exponent, clamping, overflow, underflow and subnormal rules, quiets signaling NaNs unless ``pass_through`` is set, trims a payload to its low p-1 digits, and encodes canonically. It also checks the flags against the trap enables, so the trap and cause leave with the result. The underflow trap is taken on tininess alone, while the underflow flag needs tininess and inexactness.
 
@@ -490,7 +492,7 @@ A NaN source gives the first signaling NaN in the order a, b, c, quieted, or els
 Borrowed passes
 ~~~~~~~~~~~~~~~
 
-vdf_mul takes borrowed passes from vdf_elem and from vdf_bin. One multiplexer picks the pass in front of the array, and the pass runs through the array like a decimal64 multiply. Its owner travels with it in the kind field of the record beside the array (``KIND_BIN`` for vdf_bin). Behind the array the product waits in four registers, with one valid bit per owner, so the exact 51-digit product is on ``o_pass_prod`` in s+8 for a pass that enters in cycle s. A pass takes no rounding and no CB entry.
+vdf_mul takes borrowed passes from vdf_elem and from vdf_bin. One multiplexer picks the pass in front of the array, and the pass runs through the array like a decimal64 multiply. Its owner travels with it in the ``owner`` field of the record beside the array (``OWNER_BIN`` for vdf_bin). Behind the array the product waits in four registers, with one valid bit per owner, so the exact 51-digit product is on ``o_pass_prod`` in s+8 for a pass that enters in cycle s. A pass takes no rounding and no CB entry.
 
 .. list-table:: Borrowed-pass ports of vdf_mul
    :header-rows: 1
@@ -513,6 +515,9 @@ vdf_mul takes borrowed passes from vdf_elem and from vdf_bin. One multiplexer pi
    * - ``o_pass_prod``
      - out
      - product of either owner, registered
+   * - ``o_pass_error``
+     - out
+     - the product failed its check, with ``o_pass_valid`` or ``o_bin_pass_valid`` (see *Residue checking*)
 
 The reservation table keeps the two owners apart and away from multiplies. Assertions check that the two pass inputs are never valid together, that neither meets a multiply in its array input cycle or the second array cycle of a decimal128 operation, and that no product meets a rounding record at the output. A flush removes a pass of either owner on every stage, as for a multiply.
 
@@ -1596,7 +1601,7 @@ Cycles count from the input cycle ``u``, in which ``i_valid`` presents the unpac
      - ``o_valid`` and ``o_rnd``
      -
 
-The fields that the record needs (``bin_meta_t`` of ``vdf_bin_pkg``: routing fields, direction, sign, class, fine part and table scale) travel in a shift register beside the datapath. The datapath registers load in every cycle without an enable, except the operand and tag of the pass register, which hold for the three passes.
+The fields that the record needs (``bin_meta_t`` of ``vdf_bin_pkg``: routing fields, direction, sign, class, fine part, table scale and ``check_error``) travel in a shift register beside the datapath. Every datapath register loads only in a cycle in which the stage before it holds a conversion, and the operand and tag of the pass register hold for the three passes.
 
 Operand and table index
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1814,9 +1819,9 @@ vdf_round takes one record per cycle and presents the result 2 cycles later for 
    * - Stage
      - Work
    * - 1
-     - leading digit, choice of the result exponent (precision, preferred exponent, clamping, subnormal range or fixed target), alignment of the coefficient
+     - leading digit, choice of the result exponent (precision, preferred exponent, clamping, subnormal range or fixed target), alignment of the coefficient, residues of the two coefficient halves
    * - 2
-     - rounding increment, overflow and invalid results, flags and trap, DPD encode, decimal64 BID encode, and the binary values of the low 16 and high 18 digits of a decimal128 coefficient
+     - residue compare, rounding increment, overflow and invalid results, flags and trap, DPD encode, decimal64 BID encode, and the binary values of the low 16 and high 18 digits of a decimal128 coefficient
    * - 3
      - decimal128 only: the high part times 10^16 plus the low part, and the BID encode
 
@@ -1930,7 +1935,7 @@ The stage registers of ``vdf_round_bin`` are listed below. The output register i
      - Contents
    * - ``pending_r``
      - 2
-     - tag, destination, flags, trap enables, direction, sign, class, record sticky, ``bexp``, ``tiny_limit``, ``sub_shift``
+     - tag, destination, flags, trap enables, datapath check result, direction, sign, class, record sticky, ``bexp``, ``tiny_limit``, ``sub_shift``
    * - ``final_r``
      - 3
      - the same record
@@ -1974,6 +1979,307 @@ Encoder sharing
 A binary64 result loads the BCD-to-binary encoder in the cycle after its entry, as a decimal128 BID result and a to-integer conversion do, and reads the binary value in the cycle after that. Issue books one entry per cycle, so the encoder is never loaded by two results in one cycle, and its output always belongs to the record that loaded it in the cycle before. The rounding increment is not applied to the encoder for a binary64 record.
 
 The output register is written 2 cycles after entry by a decimal64 result, 3 cycles after entry by a decimal128 result and 4 cycles after entry by a binary64 result. The exit booking keeps these writers apart, and assertions check that the encoder has one load and the output register one writer per cycle. A flush removes a binary64 result from every stage, as for the other kinds.
+
+Residue checking
+----------------
+
+vdf_add and vdf_mul check their coefficient arithmetic with residues modulo 9. Each checked record carries a predicted residue of its coefficient, formed in the pipe from the residues of the input coefficients and from the digits that the pipe drops into sticky. vdf_round forms the residue of the coefficient that it receives, compares the two and reports a mismatch as trap cause 8 (``CAUSE_DATAPATH``). A pipe that finds a failure itself, such as a wrong alignment amount or a carry that fault-free operation cannot produce, sets ``check_error`` in the record. The borrowed passes of vdf_elem and vdf_bin are checked in vdf_mul, and the verdict returns with the product. No cycle is added to any latency or path, because every tree and compare works in a stage that the unit already has. The behaviour at the ports and the coverage are specified in the interface manual (*Datapath check*).
+
+The residue of a coefficient modulo 9 is the sum of its digits modulo 9, so a shift by whole digits leaves it unchanged, and alignment and reduction need a correction only for the digits that they drop. A flip of one bit of a BCD or BCD-4221 digit changes the value by 1, 2, 4 or 8 times a power of ten, which the residue always sees. A residue cannot see a wrong shift of one addend against the other (1 + 0.1 computed as 1 + 1 has the right residue), so the alignment amounts of vdf_add and of the FMA addend are computed a second time from the exponents and the two copies are compared.
+
+Residue tree
+~~~~~~~~~~~~
+
+``vdf_residue`` is the only residue tree of the design. It is combinational, with ``NUM_DIGITS`` digits on ``i_digits`` and the residue on ``o_residue`` (``residue_t`` of ``vdf_pkg``, 4 bits, values 0 to 8). With ``CODE_4221`` clear a digit counts with its 4-bit binary value, so a BCD digit above 9 moves the residue by its value. With ``CODE_4221`` set a digit counts with its weights, 4 b3 + 2 b2 + 2 b1 + b0, which a few gates turn into a binary value from 0 to 9.
+
+The digit values are summed modulo 63 in 6-bit words by levels of 3:2 carry-save adders. Because 2^6 is 1 modulo 63, the carry word of a level is rotated by one bit, its top bit entering at bit 0, and no word grows. The last two words are added in a 7-bit adder whose carry is added back at bit 0, which gives a value from 0 to 63. Since 63 is a multiple of 9 and 8 is -1 modulo 9, the residue is the low three bits of that value less its high three bits, taken modulo 9.
+
+``vdf_residue_pkg`` holds the functions on single residues and digits.
+
+.. list-table:: Functions of vdf_residue_pkg
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``mod9_fold``
+     - a value from 0 to 17 reduced to 0 to 8 by one conditional subtraction of 9
+   * - ``mod9_add``, ``mod9_sub``
+     - sum and difference of two residues
+   * - ``mod9_neg``
+     - 9 - a, and 0 for 0
+   * - ``mod9_mul``
+     - product of two residues, folded as its low three bits less the bits above them
+   * - ``bcd_digit_residue``
+     - residue of one BCD digit by its binary value
+   * - ``code4221_digit_residue``
+     - residue of one BCD-4221 digit by its weights
+
+Record fields
+~~~~~~~~~~~~~
+
+Three fields of the rounding record carry the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``check``
+     - the record carries a prediction, so vdf_round compares the residue of ``coef`` with ``residue`` and applies the length rule to ``sticky``
+   * - ``residue``
+     - predicted residue of ``coef`` over all 36 digits as sent, where a digit above 9 counts with its binary value, defined only when ``check`` is set
+   * - ``check_error``
+     - the pipe found a failure, which gives cause 8 whatever ``check`` is
+
+vdf_add and vdf_mul set ``check`` on every decimal record whose result is a finite number or zero. ``rounding_record`` clears all three fields, so the records of NaN and infinity results, compare, status and illegal records, and every record of vdf_div, vdf_cvt, vdf_elem and vdf_bin have ``check`` clear. ``check_error`` can be set on any record of vdf_add (decimal and compare records), vdf_mul, vdf_elem and vdf_bin.
+
+Add pipe
+~~~~~~~~
+
+The residues of the coefficients of a and b are formed on the pipe input in stage 1 and are swapped with the coefficients into ``s1_hi_residue_r`` and ``s1_lo_residue_r``. An operation that passes one operand through the datapath puts that operand's residue on the high side (0 for a zero pass) and 0 on the low side.
+
+In stage 2, vdf_align forms the residue of the low-operand digits that its shift folds into sticky, all 34 digits when the shift reaches 36. The residue of the digits kept is then the low residue less the dropped residue. With h for the high residue, k for the kept low residue and s for the sticky bit, the record is predicted as follows.
+
+.. list-table:: Predicted residue of a vdf_add record
+   :header-rows: 1
+
+   * - Operation
+     - Record residue
+     - Sign of the result
+   * - effective addition
+     - h + k
+     - high operand
+   * - effective subtraction with a carry out
+     - h - k - s
+     - high operand
+   * - effective subtraction without a carry out (negative difference)
+     - k - h
+     - low operand
+   * - minimum, maximum
+     - residue of the chosen operand
+     - chosen operand
+   * - copy, negate, abs, quantize, rescale, round to integral
+     - residue of a
+     - set by the operation
+   * - compare
+     - none (integer record)
+     -
+
+An effective subtraction with sticky set leaves out the +1 of the ten's complement, and the prediction subtracts s to follow it. In decimal64, 1234567890123456 - 0.001 moves the subtrahend wholly into sticky and gives the record 123456789012345599, whose residue is 3 - 0 - 1 = 2. A negative difference never has sticky set, because the low operand drops digits only when the high operand already reaches the top of the window. Minimum and maximum take the unshifted low coefficient or the shifted high coefficient, with the low or high residue. Quantize, rescale and round to integral pass a unchanged, and vdf_round rounds it to the target exponent after the compare.
+
+The adder output is checked for every operation. In stage 3 the expected residue of the adder sum with its carry out is registered in ``s3_adder_residue_r``, h + k for an effective addition and h - k + 1 - s for an effective subtraction, whose addend is the nine's complement with the carry-in set when sticky is clear. The sum and carry are registered beside the compare result in ``s3_adder_sum_r`` and ``s3_carry_r``, and in stage 4 a tree of 36 digits forms the residue of the sum, adds the carry (of weight 10^36, which is 1 modulo 9) and compares. The subtraction of compare, minimum and maximum is therefore checked as a subtraction, whatever operand its sign picks. A fault that changes the sign would otherwise pick the wrong operand with the right residue (in decimal64 max(5, 3), bit 2 of the lowest digit of the difference flipped turns 5 into 1 and picks 3).
+
+The alignment amount is computed a second time in stage 2 from the exponent registers of stage 1, by a subtraction of ``s1_lo_exp_r`` from ``s1_hi_exp_r`` apart from the stage 1 difference. It saturates at 72 like the first copy and is 0 when ``s1_hi_coef_r`` is zero, which vdf_align detects from the leading-zero count instead. It is compared with the sum of the two shifts that vdf_align applies.
+
+.. list-table:: Failures found in vdf_add
+   :header-rows: 1
+
+   * - Stage
+     - Signal
+     - Condition
+   * - 2
+     - ``align_error``
+     - ``shift_hi`` + ``shift_lo`` differs from the second alignment amount, or the exponent gap is negative with a nonzero high coefficient
+   * - 2
+     - ``hi_cut``
+     - a nonzero high digit is shifted to or above the top of the window
+   * - 3
+     - ``sticky_error``
+     - sticky is clear and the dropped residue is not 0
+   * - 4
+     - ``adder_error``
+     - the residue of ``s3_adder_sum_r`` plus ``s3_carry_r`` differs from ``s3_adder_residue_r``
+   * - 4
+     - ``carry_error``
+     - an effective addition carries out of the window
+   * - 4
+     - ``negate_error``
+     - a negative difference has sticky set, or its ten's complement carries out (the adder sum was zero)
+   * - 4
+     - ``sign_error``
+     - the effective operation of an add or subtract differs from that of the operand signs
+
+The stage 2 and stage 3 failures are collected in ``s2_check_error_r`` and ``s3_check_error_r``. In stage 4 all of them set ``check_error`` of a decimal or compare record, and the record takes its predicted residue. A decimal128 record keeps both fields through the extra register. Status and illegal records carry neither.
+
+Multiplier
+~~~~~~~~~~
+
+vdf_mul forms the residues of the coefficients of a, b and c on the pipe input in stage 1 and records the prediction in the operation fields that travel beside the array (``mul_op_t`` of ``vdf_mul_pkg``).
+
+.. list-table:: Check fields of mul_op_t
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``owner``
+     - ``OWNER_ELEM`` or ``OWNER_BIN`` for a borrowed pass
+   * - ``check``
+     - the result is a finite number or zero
+   * - ``prod_residue``
+     - r(a) r(b) by ``mod9_mul``, for a borrowed pass the product of the residues of its 34-digit and 17-digit inputs
+   * - ``side_residue``
+     - r(c) of an FMA with ``check`` set, otherwise 0
+   * - ``check_distance``, ``check_prod_is_hi``
+     - second copy of the addend alignment amount and of the side of the product
+   * - ``check_error``
+     - failures found so far
+
+``prod_residue`` is formed for every multiply and FMA, so the array checks below also cover a pass whose result is a NaN or an infinity. The second addend alignment is computed in stage 1 as a.exp - c.exp + b.exp, apart from the exponent sum and the difference that set the shifts. Its magnitude saturates at 140 digits like the first copy, and it is 0 with the product high for a multiply. It travels through the array and is compared in stage 5 (see *Sum checks*).
+
+A decimal128 operation keeps a, the low 17 digits of b and its fields in ``hold_a_r``, ``hold_b_r`` and ``hold_op_r`` for its second pass. These registers hold data of one operand after its residue was taken, and a flip there changes the product by a multiple of the other operand, which the product residue misses for about one operand in nine. ``hold_parity_r`` therefore takes an even-parity bit per digit (51 bits) with them. In the second cycle, when the held digits enter the array, every digit is checked against its parity bit and for a value above 9, and a failure is ORed into ``check_error`` of the low pass.
+
+A borrowed pass takes its residues from two trees on the output of the pass multiplexer and leaves ``check`` clear. Its ``owner`` selects the valid bit of the delay line at the array output. The array verdict, which includes the product residue check, is registered in ``pass_error_r`` beside the product and moves with it through the four delay registers. Where the product leaves, the residue of ``pass_prod_r`` (51 digits) is compared again with ``pass_residue_r``, so the verdict also covers the delay line. ``o_pass_error`` is the OR of the two and is set only with ``o_pass_valid`` or ``o_bin_pass_valid``, in s+8 for a pass that enters in cycle s. The compare is not registered, so the verdict costs no cycle, and it sits in the output budget of the port. ``o_pass_error`` is therefore the only output of vdf_mul that is not driven by a register.
+
+Array checks
+^^^^^^^^^^^^
+
+In stage 1 an even-parity bit is formed for every digit of the four multiples (35 digits in BCD-4221) and of the multiplier digits, from the values that the multiples registers take. Each sub-tree registers the parity bits with its copy of the multiples and its six multiplier digits. In stage 2 the sub-tree checks every registered digit against its parity bit and flags a multiplier digit above 9 (bit 3 with bit 2 or bit 1). These registers need a check of their own for the reason given for the hold registers (3 x 6 with bit 3 of the multiplier digit 6 flipped selects no multiple, and r(3) r(6) is 0).
+
+A carry-save adder (``vdf_mul_csa``) raises ``o_overflow`` when the weight-5 bit of its top recoded carry is set, which it would otherwise drop. Every vector of the tree stays below the product, so this bit is never set in fault-free operation, and ``vdf_mul_tree`` ORs it over all levels. The overflow of the sub-tree levels joins the parity failures in stage 2 and is registered in ``tree_error_r``, and the overflow of the last four levels is taken in stage 3.
+
+A high pass ends in stage 3. Its product is below 10^51, so a nonzero digit at or above digit 51 of either product vector is cut by the merge registers and is an error. The high pass's failures (``tree_error_r``, the overflow of the last levels and the merge cut) are kept in ``merge_error_r`` and join the low pass in the next cycle with the merged vectors. In stage 4 the carry out of the high 34-digit adder is an error, because the product is below 10^68.
+
+In stage 5 a tree of 68 digits forms the residue of ``prod_r`` and compares it with ``prod_residue``. A borrowed product with a nonzero digit at or above digit 51 is an error as well. The failures of a pass are registered in ``tree_error_r``, ``add_error_r`` and ``prod_error_r`` beside the pass, and all of them reach ``check_error`` of the array output with it. A single pass carries them into the sum, and a borrowed pass into its verdict. A decimal128 operation is compared once, at the end of its low pass, whose product is the full product, and the hold check and the failures of its high pass travel with that low pass.
+
+Sum checks
+^^^^^^^^^^
+
+``vdf_mul_sum`` carries the prediction through the addition of product and addend. The higher term takes the residue of its source, ``prod_residue`` for the product and ``side_residue`` for the addend, and the lower term the other. In stage 5 a tree of 70 digits forms the residue of the digits of the lower term that alignment drops into sticky, and the shifts are compared with the second copy of the alignment amount. The expected amount is 0 when the higher term is zero in the data, so the copy needs no digit count.
+
+In stage 6 both predictions are formed, with h for the residue of the higher term, k for the kept residue of the lower term and s for the sticky copy. They are h + k for an effective addition, h - k - s for a non-negative difference and k - h for a negative one, and the non-negative and negative predictions are registered side by side. The non-negative difference reads ``align_sticky_r`` rather than ``align_plus_r``, which selects the incremented sum, so a flip of either moves the record away from its prediction. In stage 8 the sign of the sum picks one prediction into ``norm_residue_r``. In stage 9 the reduction to 36 digits folds the digits below them into sticky, a tree of 70 digits forms their residue, and the record residue is ``norm_residue_r`` less that residue.
+
+.. list-table:: Failures found in vdf_mul_sum
+   :header-rows: 1
+
+   * - Stage
+     - Signal
+     - Condition
+   * - 5
+     - ``align_error``
+     - ``shift_hi`` + ``shift_lo`` differs from ``check_distance``, or ``prod_is_hi`` from ``check_prod_is_hi``
+   * - 6
+     - ``window_spill``
+     - decimal64 only: a nonzero digit of the higher term above the low 35 digits, or a high half of the lower term that is not all nines (after the complement) for a subtraction or all zeros for an addition
+   * - 8
+     - ``carry_error``
+     - an effective addition carries out of the window
+   * - 9
+     - ``cut_error``
+     - a nonzero digit above the 36 digits kept by the reduction
+
+These failures are taken only for records with ``check`` set. ``check_error`` of the record is the OR of the array failures and these. An error in the leading digit count ``norm_lead_r`` that shortens the reduction leaves digits above the 36 kept and gives ``cut_error``. One that lengthens it moves coefficient and exponent together and keeps the residue. The record still rounds correctly while it keeps p+1 digits, and the length rule of vdf_round catches a shorter one.
+
+Pass verdicts
+~~~~~~~~~~~~~
+
+vdf_elem sets ``pass_error_r`` when a product that it takes arrives with ``i_pass_error``, and clears it when an operation is accepted or flushed. The record carries ``check_error`` as ``pass_error_r`` ORed with the verdict of the current cycle, so a failed verdict that arrives in the cycle in which the record is registered is not lost.
+
+vdf_bin carries ``check_error`` in its stage record (``bin_meta_t``). The verdict on the product bus is ORed into the stage record in u+10, u+11 and u+12, the cycles in which the products of the conversion's three passes arrive, and only one conversion is in these cycles at a time. The stage record therefore holds the verdicts of all three passes in u+13, and the rounding record built in u+14 takes them. Every datapath register of vdf_bin, the stage records included, loads only in a cycle in which the stage before it holds a conversion, so it keeps its conversion's data until the next conversion arrives.
+
+Compare in vdf_round
+~~~~~~~~~~~~~~~~~~~~
+
+In stage 1 two trees of 18 digits form the residues of the low and high halves of ``i_rnd.coef`` as received. They are registered with the prediction and the failure flag in the check fields of the first-stage record (``rnd_check_t`` of ``vdf_round_pkg``), which keeps the trees off the paths of stage 1. The failure flag is set by ``check_error`` and by the length rule. In stage 2 the sum of the two residues modulo 9 is compared with the prediction of a checked record, in time for the cause of the report.
+
+The length rule flags a checked record whose sticky bit is set but whose coefficient has p or fewer significant digits (p = 16 or 34). A zero-class record is exempt, because rounding ignores its sticky bit. The rule catches a wrong reduction shift, which the residue cannot see (decimal64 3333333333333333 x 1500000000000000 with a flip that turns the leading digit count 31 into 63 keeps 4999 with sticky at exponent +27).
+
+A failed record traps with cause 8 ahead of every other cause, whatever the trap enables, so the causes are taken in the order 8, 7, 6, 1, 2, 3, 4, 5. A binary64 record takes the failure into ``pending_r`` in its stage 2 and the cause in stage 4, with the same order. At commit the trap is handled like any other (see *Status register and traps* in the interface manual).
+
+Checked registers
+~~~~~~~~~~~~~~~~~
+
+The RTL has no port, parameter or macro for fault injection. A testbench flips these registers by hierarchical reference while the valid bit and tag of the same stage name the operation that holds them, and the interface manual (*Datapath check*) states what a flip in each group may do. The fields of ``hold_op_r`` belong to the same groups as those of the records in vdf_mul_array.
+
+.. list-table:: Checked registers
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Unit
+     - Group
+     - Registers
+   * - vdf_add
+     - digit
+     - ``s1_hi_coef_r``, ``s1_lo_coef_r``, ``s2_hi_r``, ``s2_addend_r``, ``s2_lo_coef_r``, ``s3_sum_r``, ``s3_adder_sum_r``, ``coef`` of ``s4_rnd_r`` and ``out_rnd_r``
+   * - vdf_add
+     - residue or parity
+     - ``s1_hi_residue_r``, ``s1_lo_residue_r``, ``s2_hi_residue_r``, ``s2_lo_residue_r``, ``s2_dropped_residue_r``, ``s3_hi_residue_r``, ``s3_lo_residue_r``, ``s3_adder_residue_r``, ``residue`` of ``s4_rnd_r`` and ``out_rnd_r``
+   * - vdf_add
+     - alignment
+     - ``s1_dist_r``, ``s1_hi_lz_r``, ``s1_hi_exp_r``, ``s1_lo_exp_r``
+   * - vdf_add
+     - selection
+     - ``s1_a_is_hi_r``, ``s2_a_is_hi_r``, ``s1_eff_sub_r``, ``s2_eff_sub_r``, ``s3_eff_sub_r``, the ``hi_sign`` and ``lo_sign`` registers of stages 1 to 3
+   * - vdf_add
+     - control
+     - ``s2_carry_in_r``, ``s2_sticky_r``, ``s3_sticky_r``, ``s3_carry_r``, ``s2_check_error_r``, ``s3_check_error_r``, ``check`` and ``check_error`` of ``s4_rnd_r`` and ``out_rnd_r``
+   * - vdf_hold
+     - digit
+     - ``coef`` of every ``slot_rnd_r``
+   * - vdf_hold
+     - residue or parity
+     - ``residue`` of every ``slot_rnd_r``
+   * - vdf_hold
+     - control
+     - ``check`` and ``check_error`` of every ``slot_rnd_r``
+   * - vdf_mul
+     - digit
+     - ``hold_a_r``, ``hold_b_r``, ``pass_prod_r``
+   * - vdf_mul
+     - residue or parity
+     - ``hold_parity_r``, ``pass_residue_r``
+   * - vdf_mul
+     - control
+     - ``pass_error_r``
+   * - vdf_mul_subtree
+     - digit
+     - ``once_r``, ``twice_r``, ``quad_r``, ``five_r``, ``multiplier_r``
+   * - vdf_mul_subtree
+     - residue or parity
+     - ``once_parity_r``, ``twice_parity_r``, ``quad_parity_r``, ``five_parity_r``, ``multiplier_parity_r``
+   * - vdf_mul_array
+     - digit
+     - ``tree_sum_r``, ``tree_double_r``, ``merge_sum_r``, ``merge_double_r``, ``add_low_r``, ``add_sum_high_r``, ``add_double_high_r``, ``prod_r``, and ``side_coef`` of ``multiples_op_r``, ``tree_op_r``, ``add_op_r`` and ``prod_op_r``
+   * - vdf_mul_array
+     - residue or parity
+     - ``prod_residue`` and ``side_residue`` of ``multiples_op_r``, ``tree_op_r``, ``add_op_r`` and ``prod_op_r``
+   * - vdf_mul_array
+     - alignment
+     - ``shift_hi``, ``shift_lo``, ``check_distance`` and ``check_prod_is_hi`` of the same records
+   * - vdf_mul_array
+     - selection
+     - ``owner``, ``prod_is_hi`` and ``eff_sub`` of the same records, ``multiples_kind_r``, ``tree_kind_r``
+   * - vdf_mul_array
+     - control
+     - ``add_carry_r``, ``tree_error_r``, ``merge_error_r``, ``add_error_r``, ``prod_error_r``, ``check`` and ``check_error`` of the same records
+   * - vdf_mul_sum
+     - digit
+     - ``align_x_r``, ``align_y_r``, ``low_sum_r``, ``low_sum_plus_r``, ``low_x_high_r``, ``low_y_high_r``, ``wide_sum_r``, ``wide_sum_plus_r``, ``norm_magnitude_r``, ``coef`` of ``out_rnd_r``
+   * - vdf_mul_sum
+     - residue or parity
+     - ``align_dropped_residue_r``, ``low_positive_residue_r``, ``low_negative_residue_r``, ``wide_positive_residue_r``, ``wide_negative_residue_r``, ``norm_residue_r``, ``residue`` of ``out_rnd_r``
+   * - vdf_mul_sum
+     - selection
+     - ``prod_is_hi``, ``eff_sub``, ``hi_sign`` and ``lo_sign`` of ``align_op_r``, ``low_op_r``, ``wide_op_r`` and ``norm_op_r``
+   * - vdf_mul_sum
+     - control
+     - ``align_plus_r``, ``align_sticky_r``, ``low_plus_r``, ``low_sticky_r``, ``low_carry_r``, ``low_carry_plus_r``, ``wide_plus_r``, ``wide_sticky_r``, ``wide_carry_r``, ``wide_carry_plus_r``, ``norm_lead_r``, ``norm_sticky_r``, ``norm_negative_r``, ``check`` and ``check_error`` of the stage records and of ``out_rnd_r``
+   * - vdf_elem
+     - control
+     - ``pass_error_r``
+   * - vdf_bin
+     - control
+     - ``check_error`` of ``meta_r``
+   * - vdf_round
+     - residue or parity
+     - ``low``, ``high`` and ``predicted`` of ``align_r.ctl.check``
+   * - vdf_round
+     - control
+     - ``compare`` and ``flagged`` of ``align_r.ctl.check``
+
+Limits
+~~~~~~
+
+The check covers the coefficient path of vdf_add and vdf_mul, every borrowed pass, both alignment amounts and the record up to the compare in vdf_round. The parts that it leaves out, among them the exponents, the control logic, the unpack decoders, the datapaths of vdf_div, vdf_elem, vdf_cvt and vdf_bin, and the rounding increment and encoders of vdf_round, are listed in the interface manual (*Datapath check*). An error that is a multiple of 9, such as a wrong multiple selected by the selection logic for an operand of residue 0, is not detected.
 
 vdf_retire
 ----------
