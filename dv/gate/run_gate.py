@@ -327,7 +327,7 @@ def gate_top(args, netlists, top_netlist, comb):
 
     # the library primitives are skipped through their include guards, since Verilator has no UDPs
     command = (["verilator", "--binary", "--assert", "--timing", "-j", jobs, "-Wno-fatal", "--x-initial", "unique",
-                "--x-assign", "unique", "--timescale", "1ns/1ps", "-Wno-SPECIFYIGN"] +
+                "--x-assign", "unique", "--timescale", "1ns/1ps", "-Wno-SPECIFYIGN", "+define+VDF_GATE"] +
                shlex.split(os.environ.get("VFLAGS", "")) + [f"+define+{guard}" for guard in sorted(guards)] +
                ["-I" + os.path.join(ROOT, "dv", "model"), "-I" + os.path.join(ROOT, "dv", "top")] + packages + comb +
                [os.path.join(GATE, "asap7_seq_verilator.v")] + units + rtl +

@@ -132,6 +132,19 @@ class vdf_core;
   longint              elem_checked;
   longint              elem_not_nearest;
 
+  // injected faults, by register group and outcome
+  localparam int FAULT_MASKED = 0;
+  localparam int FAULT_DETECTED = 1;
+  localparam int FAULT_SILENT = 2;
+  localparam int FAULT_FLUSHED = 3;
+  localparam int NUM_OUTCOMES = 4;
+
+  longint              fault_count      [NUM_GROUPS][NUM_OUTCOMES];
+  vdf_instr            fault_log        [  $];
+  vdf_instr            fault_retry_ins;
+  vdf_instr            fault_flag_watch [  $];
+  longint              fault_retries;
+
   function new(virtual vdf_tb_if bus, vdf_stimulus source);
     vif = bus;
     stim = source;
@@ -768,7 +781,12 @@ class vdf_core;
     else fail("a ready or valid output is high during reset");
     if (!was_in_reset) begin
       foreach (pending[i]) live[pending[i].tag] = null;
-      foreach (inflight[i]) live[inflight[i].tag] = null;
+      foreach (inflight[i]) begin
+        if (inflight[i].fault) fault_outcome(inflight[i], FAULT_FLUSHED);
+        live[inflight[i].tag] = null;
+      end
+      fault_retry_ins = null;
+      fault_flag_watch.delete();
       pending.delete();
       inflight.delete();
       store_out.delete();
@@ -792,6 +810,8 @@ class vdf_core;
   // the status register as the commits of the cycle before leave it, a trap record included
   function void check_status();
     int_t seen = vif.status;
+    if (seen != committed.status) fault_flags(seen);
+    fault_flag_watch.delete();
     if (seen == committed.status) begin
       if (commit_last_cycle) pass();
     end else begin
@@ -858,14 +878,17 @@ class vdf_core;
 
   // Expected values are derived again in program order from the committed state, for instructions
   // that read a result not yet seen, and the report checks that waited for them are made here.
-  function void rebuild();
+  function void rebuild(bit refresh = 1'b0);
     spec.copy_from(committed);
     spec.behind_trap = trap_pending || expect_trap;
     foreach (inflight[i]) begin
       vdf_instr ins = inflight[i];
-      if (ins.lane == LANE_STORE && ins.sources_open) read_store(ins);
+      if (ins.lane == LANE_STORE && (ins.sources_open || refresh)) read_store(ins);
       if (ins.lane == LANE_OP) begin
-        if (ins.sources_open) evaluate(ins);
+        if (ins.sources_open || (refresh && !ins.reported)) begin
+          evaluate(ins);
+          if (ins.fault && !ins.fault_caught) ins.result_open = 1'b1;
+        end
         ins.doomed = spec.behind_trap;
         if (ins.check_queued && !ins.doomed && !ins.sources_open) begin
           ins.check_queued = 1'b0;
@@ -897,7 +920,8 @@ class vdf_core;
               vif.opc_int
               ));
         note_progress();
-        if (ins.doomed || ins.sources_open) begin
+        if (fault_report(ins)) begin
+        end else if (ins.doomed || ins.sources_open) begin
           ins.check_queued = 1'b1;
           if (!ins.doomed) queued_checks++;
         end else begin
@@ -1072,6 +1096,9 @@ class vdf_core;
           check_at_commit(ins);
           if (elementary(ins.opcode) && !ins.illegal)
             respec = resolve_elem(ins, want_reg.size(), seen_data);
+          if (ins.fault) respec |= classify_fault(ins, want_reg.size(), seen_data);
+          if (ins.fault_retry) fault_retries++;
+          if (ins.trap && ins.cause == CAUSE_DATAPATH) fault_retry_ins = ins;
           if (ins.trap) begin
             expect_trap = 1'b1;
             expect_trap_tag = ins.tag;
@@ -1148,6 +1175,7 @@ class vdf_core;
     trace($sformatf("flush younger than tag %0d", plan_flush_tag));
     foreach (inflight[i]) begin
       if (tag_older(plan_flush_tag, inflight[i].tag)) begin
+        if (inflight[i].fault) fault_outcome(inflight[i], FAULT_FLUSHED);
         again.push_back(inflight[i]);
         if (!inflight[i].on_op_lane()) mem_accepts--;
         else op_slots--;
@@ -1161,9 +1189,17 @@ class vdf_core;
     // flushed and waiting instructions are dispatched again with new tags
     foreach (pending[i]) again.push_back(pending[i]);
     pending.delete();
+
+    // an operation that failed the datapath check runs again first
+    if (fault_retry_ins != null && plan_flush_tag == fault_retry_ins.tag) begin
+      again.push_front(fault_retry_ins);
+      fault_retry_ins = null;
+    end
     foreach (again[i]) begin
+      bit retry = again[i].committed;
       live[again[i].tag] = null;
       again[i] = again[i].replay();
+      again[i].fault_retry = retry;
     end
     push_front(again);
     next_tag = plan_flush_tag + 1;
@@ -1181,6 +1217,136 @@ class vdf_core;
     if (vif.elem_in_valid) pipe_in_cycle[vif.elem_in_tag] = cycle;
     if (vif.cvt_in_valid) pipe_in_cycle[vif.cvt_in_tag] = cycle;
     if (vif.bin_in_valid) pipe_in_cycle[vif.bin_in_tag] = cycle;
+  endfunction
+
+  // injected faults
+  function void note_fault(tag_t tag, fault_group_e group, string register, int bit_index);
+    vdf_instr ins = live[tag];
+    if (ins == null || !ins.accepted || ins.lane != LANE_OP || ins.reported) begin
+      fail($sformatf("testbench: fault in %0s noted for tag %0d, which is no operation in flight",
+                     register, tag));
+      return;
+    end
+    if (ins.fault) begin
+      fail($sformatf("testbench: second fault noted for %0s", ins.describe()));
+      return;
+    end
+    ins.fault = 1'b1;
+    ins.fault_group = group;
+    ins.fault_register = register;
+    ins.fault_bit = bit_index;
+    ins.fault_cycle = cycle;
+    trace($sformatf("fault tag %0d %0s bit %0d", tag, register, bit_index));
+
+    // readers wait for the value that commits, as for an elementary result
+    ins.result_open = 1'b1;
+    rebuild(1'b1);
+  endfunction
+
+  function string fault_text(vdf_instr ins);
+    return $sformatf("%0s bit %0d of %0s", group_name(ins.fault_group), ins.fault_bit,
+                     ins.fault_register);
+  endfunction
+
+  function void fault_outcome(vdf_instr ins, int outcome);
+    ins.fault_outcome = outcome;
+    fault_count[ins.fault_group][outcome]++;
+    fault_log.push_back(ins);
+  endfunction
+
+  // A datapath check takes the place of the expected outcome, so that the commit is checked as a
+  // trap. Without a fault noted for the operation it fails the test.
+  function bit fault_report(vdf_instr ins);
+    if (ins.seen_trap && ins.seen_cause == CAUSE_DATAPATH) begin
+      if (!ins.fault)
+        fail($sformatf(
+             "datapath check without an injected fault: %0s, expected %0s",
+             ins.describe(),
+             ins.expected_text()
+             ));
+      ins.fault_caught = ins.fault;
+      ins.fault_expected = ins.expected_text();
+      ins.trap = 1'b1;
+      ins.cause = CAUSE_DATAPATH;
+      ins.int_result = ins.seen_int;
+      ins.flags = '0;
+      ins.writes_reg = 1'b0;
+      ins.new_status_valid = 1'b0;
+      ins.result_open = 1'b0;
+      ins.check_queued = 1'b0;
+      rebuild();
+      return 1'b1;
+    end
+    return ins.fault;
+  endfunction
+
+  // outcome of a faulty operation at its commit; a wrong outcome is taken over as committed
+  function bit classify_fault(vdf_instr ins, int index, data_t seen_data[$]);
+    bit writes;
+    bit wrote;
+    bit same;
+    if (ins.fault_caught) begin
+      fault_outcome(ins, FAULT_DETECTED);
+      return 1'b0;
+    end
+    writes = ins.trap ? op_writes_dst(opcode_e'(ins.opcode)) : ins.writes_reg;
+    wrote = !ins.seen_trap && writes && index < seen_data.size();
+    same = ins.seen_trap == ins.trap && ins.seen_cause == ins.cause &&
+        ins.seen_int == ins.int_result && wrote == (writes && !ins.trap) &&
+        (!wrote || seen_data[index] == ins.result);
+    ins.fault_expected = ins.expected_text();
+    ins.result_open = 1'b0;
+    fault_flag_watch.push_back(ins);
+    if (same) begin
+      fault_outcome(ins, FAULT_MASKED);
+      return 1'b1;
+    end
+    ins.fault_seen = $sformatf(
+        "trap %0d cause %0d int %016h writes %0d result %032h",
+        ins.seen_trap,
+        ins.seen_cause,
+        ins.seen_int,
+        wrote,
+        wrote ? seen_data[index] : '0
+    );
+    ins.trap = ins.seen_trap;
+    ins.cause = ins.seen_cause;
+    ins.int_result = ins.seen_int;
+    ins.writes_reg = wrote;
+    if (wrote) ins.result = seen_data[index];
+    fault_outcome(ins, FAULT_SILENT);
+    return 1'b1;
+  endfunction
+
+  // flags of a faulty operation, seen in the status register in the cycle after its commit
+  function void fault_flags(int_t seen);
+    int_t flag_field = '0;
+    flag_field[SR_FLAGS_LSB+:FLAG_W] = '1;
+    if (fault_flag_watch.size() == 0 || ((seen ^ committed.status) & ~flag_field) != '0) return;
+    foreach (fault_flag_watch[i]) begin
+      vdf_instr ins = fault_flag_watch[i];
+      if (ins.fault_outcome != FAULT_MASKED) continue;
+      ins.fault_seen = $sformatf("flags %02h in the status register, expected %02h",
+                                 seen[SR_FLAGS_LSB+:FLAG_W],
+                                 committed.status[SR_FLAGS_LSB+:FLAG_W]);
+      ins.fault_outcome = FAULT_SILENT;
+      fault_count[ins.fault_group][FAULT_MASKED]--;
+      fault_count[ins.fault_group][FAULT_SILENT]++;
+    end
+    committed.status = seen;
+    rebuild();
+  endfunction
+
+  function void fault_summary();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      longint total = 0;
+      for (int k = 0; k < NUM_OUTCOMES; k++) total += fault_count[g][k];
+      $display("measure: faults in %0s registers: %0d flipped, %0d masked, %0d detected, %0d silent, %0d flushed",
+               group_name(fault_group_e'(g)), total, fault_count[g][FAULT_MASKED],
+               fault_count[g][FAULT_DETECTED], fault_count[g][FAULT_SILENT],
+               fault_count[g][FAULT_FLUSHED]);
+    end
+    $display("measure: %0d operations executed again after a datapath check", fault_retries);
   endfunction
 
 endclass

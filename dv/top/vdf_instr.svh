@@ -63,9 +63,25 @@ class vdf_instr;
   longint               commit_cycle;
   bit                   missing_reported;
 
+  // injected fault
+  bit                   fault;
+  fault_group_e         fault_group;
+  string                fault_register;
+  int                   fault_bit;
+  longint               fault_cycle;
+  bit                   fault_caught;
+  int                   fault_outcome;
+  string                fault_expected;
+  string                fault_seen;
+  bit                   fault_retry;
+  longint               fault_sighted;
+  int                   fault_wait;
+  bit                   fault_random;
+
   function new();
     latency = -1;
     commit_delay = -1;
+    fault_sighted = -1;
     operands_known = 1'b1;
   endfunction
 

@@ -1,6 +1,7 @@
 package vdf_tb_pkg;
   import vdf_pkg::*;
   import vdf_model_pkg::*;
+  import vdf_fault_pkg::*;
 
   import "DPI-C" function void vdf_tb_error_setup();
   import "DPI-C" function int vdf_tb_error_count();

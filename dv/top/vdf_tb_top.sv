@@ -86,6 +86,10 @@ module vdf_tb_top;
   assign tb_if.bin_out_tag = dut.u_bin.o_rnd.tag;
   assign tb_if.invariant_failures = int'(dut.u_invariants.failures);
 
+`ifndef VDF_GATE
+  vdf_fault_engine u_fault (.i_clk(clk));
+`endif
+
   initial begin
     vdf_tests tests;
     vdf_tb_error_setup();

@@ -268,6 +268,7 @@ class vdf_tests;
         if (!found) run_elem_test(found);
         if (!found) run_bin_test(found);
         if (!found) run_bin_traffic_test(found);
+        if (!found) run_fault_test(found);
         if (!found) core.fail($sformatf("unknown test %0s", name));
       end
     endcase
@@ -1168,5 +1169,6 @@ class vdf_tests;
   `include "vdf_tests_regpress.svh"
   `include "vdf_tests_bin.svh"
   `include "vdf_tests_bin_traffic.svh"
+  `include "vdf_tests_fault.svh"
 
 endclass
