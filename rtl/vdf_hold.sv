@@ -16,6 +16,10 @@ module vdf_hold
   logic [HOLD_MAX-1:0] slot_valid_r;
   rnd_t                slot_rnd_r     [HOLD_MAX];
 
+  // The flush compare reads a copy of each tag that is reset, because the compare of an empty slot
+  // with the unloaded record tag leaves the valid unknown in a netlist started from X.
+  tag_t                slot_tag_r     [HOLD_MAX];
+
   logic                arrive_flushed;
 
   assign arrive_flushed = flushed(i_flush_valid, i_flush_tag, i_rnd.tag);
@@ -30,7 +34,7 @@ module vdf_hold
           slot_valid_r[k] <= 1'b1;
         end else if (k + 1 < HOLD_MAX) begin
           slot_valid_r[k] <= slot_valid_r[k+1] &&
-              !flushed(i_flush_valid, i_flush_tag, slot_rnd_r[k+1].tag);
+              !flushed(i_flush_valid, i_flush_tag, slot_tag_r[k+1]);
         end else begin
           slot_valid_r[k] <= 1'b0;
         end
@@ -45,11 +49,27 @@ module vdf_hold
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < HOLD_MAX; k++) slot_tag_r[k] <= '0;
+    end else begin
+      for (int k = 0; k < HOLD_MAX; k++) begin
+        if (i_valid && i_hold == HOLD_W'(k + 1)) slot_tag_r[k] <= i_rnd.tag;
+        else if (k + 1 < HOLD_MAX) slot_tag_r[k] <= slot_tag_r[k+1];
+      end
+    end
+  end
+
   // zero hold bypass
   assign o_valid = (i_valid && i_hold == HOLD_W'(0)) || slot_valid_r[0];
   assign o_rnd   = (i_valid && i_hold == HOLD_W'(0)) ? i_rnd : slot_rnd_r[0];
 
 `ifndef SYNTHESIS
+  for (genvar k = 0; k < HOLD_MAX; k++) begin : g_tag_copy
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_valid_r[k] |-> slot_tag_r[k] == slot_rnd_r[k].tag);
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_hold <= HOLD_W'(HOLD_MAX));
 
   // arrivals never meet waiting records
