@@ -137,7 +137,8 @@ class vdf_core;
   localparam int FAULT_DETECTED = 1;
   localparam int FAULT_SILENT = 2;
   localparam int FAULT_FLUSHED = 3;
-  localparam int NUM_OUTCOMES = 4;
+  localparam int FAULT_SKIPPED = 4;
+  localparam int NUM_OUTCOMES = 5;
 
   longint              fault_count      [NUM_GROUPS][NUM_OUTCOMES];
   vdf_instr            fault_log        [  $];
@@ -1337,14 +1338,19 @@ class vdf_core;
     rebuild();
   endfunction
 
+  // an operation outside the check that held a register of the group and was left alone
+  function void fault_skip(fault_group_e group);
+    fault_count[group][FAULT_SKIPPED]++;
+  endfunction
+
   function void fault_summary();
     for (int g = 0; g < NUM_GROUPS; g++) begin
       longint total = 0;
-      for (int k = 0; k < NUM_OUTCOMES; k++) total += fault_count[g][k];
-      $display("measure: faults in %0s registers: %0d flipped, %0d masked, %0d detected, %0d silent, %0d flushed",
+      for (int k = 0; k < FAULT_SKIPPED; k++) total += fault_count[g][k];
+      $display("measure: faults in %0s registers: %0d flipped, %0d masked, %0d detected, %0d silent, %0d flushed, %0d skipped",
                group_name(fault_group_e'(g)), total, fault_count[g][FAULT_MASKED],
                fault_count[g][FAULT_DETECTED], fault_count[g][FAULT_SILENT],
-               fault_count[g][FAULT_FLUSHED]);
+               fault_count[g][FAULT_FLUSHED], fault_count[g][FAULT_SKIPPED]);
     end
     $display("measure: %0d operations executed again after a datapath check", fault_retries);
   endfunction

@@ -48,28 +48,30 @@ module vdf_fault_engine
 `undef VDF_FAULT_ROW
   endfunction
 
-  // sample once the registers have taken their values
+  // sample in the testbench's own slot after the rising edge, to add no time step
   always @(posedge i_clk) begin
     if (enabled) begin
-      #3;
+      #1;
       sample();
       if (watch_row >= 0) watch_trace.push_back(value_of(watch_row));
     end
   end
 
-  // Flip after the testbench has observed the cycle and before the next edge. The write is a plain
-  // hierarchical assignment, so the register takes its next value at that edge as usual.
+  // The flip is made without a delay, so it runs in the clocked region of the falling edge after
+  // the testbench has observed the cycle. A delayed flip adds a time step and moves the fan-out of
+  // every table register into the active region, which makes the campaigns about four times slower.
   always @(negedge i_clk) begin
     fault_flip_t flip;
-    if (enabled) #1;
+    fault_value_t mask;
     while (requests.size() > 0) begin
       flip = requests.pop_front();
       sample();
+      mask = (fault_value_t'(1) << rows[flip.row].width) - 1;
       flip.flipped = row_valid[flip.row] && row_tag[flip.row] == flip.tag &&
           flip.bit_index < rows[flip.row].width;
-      flip.old_value = value_of(flip.row);
+      flip.old_value = value_of(flip.row) & mask;
       if (flip.flipped) invert(flip.row, flip.bit_index);
-      flip.new_value = value_of(flip.row);
+      flip.new_value = value_of(flip.row) & mask;
       flips.push_back(flip);
     end
   end

@@ -18,15 +18,27 @@
 
   localparam logic [OPC_W-1:0] FAULT_ELEM_OPS[4] = '{OP_EXP, OP_LN, OP_LOG10, OP_EXP10};
 
+  // a campaign ends once every bit is covered and every group has this many classified flips
+  localparam int FAULT_GROUP_MINIMUM = 40;
+  localparam int FAULT_ELEM_MINIMUM = 12;
+
   // campaign state, per row of the register table
   bit       fault_flip_row  [$];
   bit       fault_cover_row [$];
   int       fault_classified[$][$];
-  int       fault_pending   [$][$];
+  int       fault_open      [$];
+  longint   fault_held      [$];
+  int       fault_open_total;
+  longint   fault_group_flips[NUM_GROUPS];
+  bit       fault_group_used[NUM_GROUPS];
   bit       fault_campaign_on;
-  bit       fault_sweeping;
+  string    fault_owner;
   int       fault_log_seen;
   longint   fault_flips_made;
+  longint   fault_elem_flips;
+  longint   fault_skipped_ops;
+  vdf_instr fault_current;
+  logic [NUM_GROUPS-1:0] fault_skip_seen[longint];
 
   // flips armed by a directed test: a fixed bit, or a bit of the lowest digit holding a value
   vdf_instr fault_arm_ins   [$];
@@ -37,8 +49,12 @@
 
   // a campaign splits the table by unit; a row of another unit fails every campaign
   static function string fault_row_owner(string register);
-    if (register.substr(0, 5) == "u_add." || register.substr(0, 6) == "u_hold.") return "add";
-    if (register.len() > 17 && register.substr(0, 16) == "u_mul.pass_prod_r") return "pass";
+    if (register.substr(0, 5) == "u_add." || register.substr(0, 6) == "u_hold." ||
+        register.substr(0, 7) == "u_round.")
+      return "add";
+    if (register.substr(0, 10) == "u_mul.pass_" || register.substr(0, 6) == "u_elem." ||
+        register.substr(0, 5) == "u_bin.")
+      return "pass";
     if (register.substr(0, 5) == "u_mul.") return "mul";
     return "";
   endfunction
@@ -47,36 +63,48 @@
     fault_flip_row.delete();
     fault_cover_row.delete();
     fault_classified.delete();
-    fault_pending.delete();
+    fault_open.delete();
+    fault_held.delete();
+    fault_skip_seen.delete();
+    fault_open_total = 0;
+    fault_owner = owner;
+    fault_current = null;
+    foreach (fault_group_flips[g]) begin
+      fault_group_flips[g] = 0;
+      fault_group_used[g] = 1'b0;
+    end
     foreach (rows[r]) begin
       int zeros[$];
       string home = fault_row_owner(rows[r].name);
+      bit mine = home == owner;
       if (rows[r].declared_width != rows[r].width)
         core.fail($sformatf("register table: %0s has %0d bits, the table says %0d",
                             rows[r].name, rows[r].declared_width, rows[r].width));
       if (home == "") core.fail($sformatf("register table: %0s is in no campaign", rows[r].name));
-      fault_flip_row.push_back(home == owner);
-      fault_cover_row.push_back(home == owner);
+      fault_flip_row.push_back(mine);
+      fault_cover_row.push_back(mine);
       for (int b = 0; b < rows[r].width; b++) zeros.push_back(0);
       fault_classified.push_back(zeros);
-      fault_pending.push_back(zeros);
+      fault_open.push_back(mine ? rows[r].width : 0);
+      fault_held.push_back(0);
+      if (mine) begin
+        fault_open_total += rows[r].width;
+        fault_group_used[rows[r].group] = 1'b1;
+      end
     end
     if (rows.size() == 0) core.fail("register table is empty");
     fault_log_seen = core.fault_log.size();
   endfunction
 
-  function int fault_open_bits(int row);
-    int open = 0;
-    foreach (fault_classified[row][b])
-    if (fault_classified[row][b] == 0 && fault_pending[row][b] == 0) open++;
-    return open;
+  function bit fault_covered();
+    return fault_open_total == 0;
   endfunction
 
-  function bit fault_covered();
-    foreach (fault_cover_row[r])
-    if (fault_cover_row[r])
-      foreach (fault_classified[r][b]) if (fault_classified[r][b] == 0) return 1'b0;
-    return 1'b1;
+  function bit fault_done();
+    if (!fault_covered()) return 1'b0;
+    foreach (fault_group_used[g])
+    if (fault_group_used[g] && fault_group_flips[g] < FAULT_GROUP_MINIMUM) return 1'b0;
+    return fault_owner != "pass" || fault_elem_flips >= FAULT_ELEM_MINIMUM;
   endfunction
 
   function bit fault_target(vdf_instr ins);
@@ -84,10 +112,48 @@
         !ins.reported && !ins.committed && ins.operands_known;
   endfunction
 
+  static function bit fault_special(logic [FMT_W-1:0] fmt, data_t image);
+    return fmt[1] ? image[126:123] == 4'hf : image[62:59] == 4'hf;
+  endfunction
+
+  static function bit fault_binary_special(int_t image);
+    return image[62:52] == 11'h7ff;
+  endfunction
+
+  // The check covers finite operands with a finite result, so NaN, infinity, invalid and status
+  // operations stay in the stimulus but are never flipped. The model's result decides, never the
+  // design.
+  function bit fault_eligible(vdf_instr ins);
+    logic [NUM_SRC-1:0] used = op_sources(opcode_e'(ins.opcode));
+    if (ins.illegal || ins.trap || ins.sources_open || !ins.operands_known) return 1'b0;
+    if (ins.opcode inside {OP_SR_READ, OP_SR_WRITE}) return 1'b0;
+    for (int s = 0; s < NUM_SRC; s++)
+    if (used[s] && fault_special(ins.format, ins.operand[s])) return 1'b0;
+    case (ins.opcode)
+      OP_CMPQ, OP_CMPS: return 1'b1;
+      OP_CVT_FROM_B64:
+      return !fault_binary_special(ins.int_operand) && !fault_special(ins.format, ins.result);
+      OP_CVT_TO_B64: return !fault_binary_special(ins.int_result);
+      default: return ins.writes_reg && !fault_special(ins.format, ins.result);
+    endcase
+  endfunction
+
+  // counted once per operation and group
+  function void fault_note_skip(vdf_instr ins, int row);
+    fault_group_e group = rows[row].group;
+    if (!fault_skip_seen.exists(ins.seq)) begin
+      fault_skip_seen[ins.seq] = '0;
+      fault_skipped_ops++;
+    end
+    if (fault_skip_seen[ins.seq][group]) return;
+    fault_skip_seen[ins.seq][group] = 1'b1;
+    core.fault_skip(group);
+  endfunction
+
   function void fault_flip(vdf_instr ins, int row, int bit_index);
     request(row, bit_index, ins.tag);
     core.note_fault(ins.tag, rows[row].group, rows[row].name, bit_index);
-    if (row < fault_pending.size()) fault_pending[row][bit_index]++;
+    fault_current = ins;
     fault_flips_made++;
   endfunction
 
@@ -95,13 +161,11 @@
     return $urandom_range(rows[row].width - 1);
   endfunction
 
-  // an open bit of the row, the lowest or a random one
   function int fault_open_bit(int row);
     int open[$];
-    foreach (fault_classified[row][b])
-    if (fault_classified[row][b] == 0 && fault_pending[row][b] == 0) open.push_back(b);
+    foreach (fault_classified[row][b]) if (fault_classified[row][b] == 0) open.push_back(b);
     if (open.size() == 0) return fault_random_bit(row);
-    return vdf_stimulus::chance(50) ? open[0] : open[$urandom_range(open.size()-1)];
+    return open[$urandom_range(open.size()-1)];
   endfunction
 
   // outcomes that came in since the last cycle
@@ -109,9 +173,16 @@
     while (fault_log_seen < core.fault_log.size()) begin
       vdf_instr ins = core.fault_log[fault_log_seen++];
       int row = find_row(ins.fault_register);
-      if (row < 0 || row >= fault_pending.size()) continue;
-      if (fault_pending[row][ins.fault_bit] > 0) fault_pending[row][ins.fault_bit]--;
-      if (ins.fault_outcome != core.FAULT_FLUSHED) fault_classified[row][ins.fault_bit]++;
+      if (ins == fault_current) fault_current = null;
+      if (row < 0 || row >= fault_classified.size() || ins.fault_outcome == core.FAULT_FLUSHED)
+        continue;
+      if (fault_classified[row][ins.fault_bit] == 0 && fault_cover_row[row]) begin
+        fault_open[row]--;
+        fault_open_total--;
+      end
+      fault_classified[row][ins.fault_bit]++;
+      fault_group_flips[rows[row].group]++;
+      if (vdf_core::elementary(ins.opcode)) fault_elem_flips++;
     end
   endfunction
 
@@ -157,60 +228,55 @@
     end
   endfunction
 
-  // a random flip or, while the sweep lasts, a flip of an open bit of the widest open row
-  function void fault_choose(vdf_instr ins, int held[$]);
-    int best = -1;
-    int best_open = 0;
-    if (ins.fault_sighted < 0) begin
-      ins.fault_sighted = core.cycle;
-      ins.fault_wait = vdf_stimulus::urange(0, 6);
-      ins.fault_random = !fault_sweeping || vdf_stimulus::chance(20);
-    end
-    if (!ins.fault_random) begin
-      foreach (held[i]) begin
-        int open = fault_open_bits(held[i]);
-        if (open > best_open || (open == best_open && open > 0 && vdf_stimulus::chance(50))) begin
-          best = held[i];
-          best_open = open;
-        end
-      end
-      if (best >= 0) fault_flip(ins, best, fault_open_bit(best));
-      else if (vdf_stimulus::chance(10)) begin
-        int row = held[$urandom_range(held.size()-1)];
-        fault_flip(ins, row, fault_random_bit(row));
-      end
-      return;
-    end
-    if (core.cycle - ins.fault_sighted >= longint'(ins.fault_wait)) begin
-      int row = held[$urandom_range(held.size()-1)];
-      fault_flip(ins, row, fault_random_bit(row));
-    end
+  // Rows that are seldom held and still have open bits go first. An elementary operation holds
+  // the multiplier for many passes, so it is flipped only in its own unit's rows or until the
+  // elementary minimum is met.
+  function real fault_score(vdf_instr ins, int row);
+    real score;
+    if (fault_open[row] > 0) score = 1000.0 * fault_open[row] / (fault_held[row] + 1);
+    else if (fault_group_flips[rows[row].group] < FAULT_GROUP_MINIMUM) score = 1.0;
+    else if (fault_owner == "pass" && vdf_core::elementary(ins.opcode) &&
+             fault_elem_flips < FAULT_ELEM_MINIMUM)
+      score = 1.0;
+    else return 0.0;
+    if (vdf_core::elementary(ins.opcode) && rows[row].name.substr(0, 6) != "u_elem." &&
+        fault_elem_flips >= FAULT_ELEM_MINIMUM)
+      score = score / 50.0;
+    return score;
   endfunction
 
+  // One flipped operation at a time, because a detected flip flushes every younger operation and
+  // a flip on one of them would be lost.
   function void fault_cycle();
-    vdf_instr seen_ins[$];
-    int seen_rows[$][$];
+    vdf_instr best_ins = null;
+    int best_row = -1;
+    real best_score = 0.0;
     fault_check_flips();
     fault_collect();
     fault_armed();
     if (!fault_campaign_on || core.in_reset) return;
-    fault_sweeping = !fault_covered();
     foreach (rows[r]) begin
       vdf_instr ins;
-      int slot = -1;
+      real score;
       if (!row_valid[r] || !fault_flip_row[r]) continue;
       ins = core.live[row_tag[r]];
       if (!fault_target(ins)) continue;
-      foreach (seen_ins[i]) if (seen_ins[i] == ins) slot = i;
-      if (slot < 0) begin
-        int none[$];
-        seen_ins.push_back(ins);
-        seen_rows.push_back(none);
-        slot = seen_ins.size() - 1;
+      if (!fault_eligible(ins)) begin
+        fault_note_skip(ins, r);
+        continue;
       end
-      seen_rows[slot].push_back(r);
+      fault_held[r]++;
+      if (fault_current != null) continue;
+      score = fault_score(ins, r) * (0.5 + real'($urandom_range(1000)) / 1000.0);
+      if (score > best_score) begin
+        best_ins = ins;
+        best_row = r;
+        best_score = score;
+      end
     end
-    foreach (seen_ins[i]) fault_choose(seen_ins[i], seen_rows[i]);
+    if (best_ins != null)
+      fault_flip(best_ins, best_row,
+                 fault_open[best_row] > 0 ? fault_open_bit(best_row) : fault_random_bit(best_row));
   endfunction
 
   task fault_step();
@@ -240,19 +306,25 @@
 
   // silent corruptions, coverage and counts
   function void fault_results(bit check_coverage);
-    int silent[NUM_GROUPS];
+    int silent[string];
     foreach (core.fault_log[i]) begin
       vdf_instr ins = core.fault_log[i];
       string text;
       if (ins.fault_outcome != core.FAULT_SILENT) continue;
-      silent[ins.fault_group]++;
       text = $sformatf("silent %0s: %0s, expected %0s, seen %0s", core.fault_text(ins), ins.describe(),
                        ins.fault_expected, ins.fault_seen);
       if (ins.fault_group == DIGIT) core.fail(text);
-      else $display("%0s", text);
+      else begin
+        $display("%0s", text);
+        if (silent.exists(ins.fault_register)) silent[ins.fault_register]++;
+        else silent[ins.fault_register] = 1;
+      end
     end
+    foreach (silent[register])
+      $display("measure: silent flips of %0s: %0d", register, silent[register]);
     core.fault_summary();
-    $display("measure: %0d flips made", fault_flips_made);
+    $display("measure: %0d flips made, %0d operations outside the check left unflipped",
+             fault_flips_made, fault_skipped_ops);
     if (!check_coverage) return;
     foreach (fault_cover_row[r]) begin
       int open = 0;
@@ -378,8 +450,7 @@
   endfunction
 
   task test_fault_campaign(string owner);
-    int least = size > 0 ? size : 300;
-    int most = owner == "pass" ? 6000 : 20000;
+    longint limit = owner == "mul" ? 600000 : 300000;
     int batches = 0;
     calm();
     core.load_latency_max = 3;
@@ -391,8 +462,8 @@
       core.push(load_operand(reg_t'(r), fmt, fault_value(fmt, 0)));
     end
     fault_campaign_on = 1'b1;
-    while (!core.hung && batches < most && (batches < least || !fault_covered())) begin
-      while (core.upcoming.size() < 12) begin
+    while (!core.hung && !fault_done() && core.cycle < limit) begin
+      while (core.upcoming.size() < 8) begin
         case (owner)
           "add": fault_add_batch();
           "mul": fault_mul_batch();
@@ -402,10 +473,9 @@
       end
       fault_step();
     end
-    fault_drain();
     fault_campaign_on = 1'b0;
     fault_drain();
-    $display("measure: %0d batches", batches);
+    $display("measure: %0d batches, %0d cycles", batches, core.cycle);
     fault_results(1'b1);
   endtask
 
