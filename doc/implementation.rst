@@ -32,6 +32,8 @@ The figures of this tree differ from the previous whole-block run (commit b21b7e
      - 570 fewer cells in vdf_add
    * - Binary64 conversions (from the release 1.0 figures, 477,085 cells, to 505,330)
      - vdf_bin added with 19,055 cells, 6,739 more cells in vdf_round for its binary64 stage, 1,531 more in vdf_unpack for the binary shift, and 920 more across the other units and the glue of vdf_top
+   * - Residue checking (from 505,330 cells to 524,594)
+     - 11,392 more cells in vdf_mul, 4,464 more in vdf_add, 723 more in vdf_round and 118 more in vdf_hold for the checks, 3,769 more in vdf_bin for the load enables of its datapath registers and the pass verdicts, 36 more in vdf_div, vdf_cvt and the glue of vdf_top for the wider record, and 1,238 fewer in vdf_elem, whose RTL gained one error bit
 
 The microarchitecture manual gives the cells and area of vdf_elem by sub-module and table before its second area cut (commit 6460022, 119,221 cells) and after it (commit eb29ae7, 102,622 cells), in *vdf_elem*, *Cells and area*.
 

@@ -122,6 +122,56 @@ Every test also checks that each conversion leaves vdf_bin 15 cycles after it en
 
 ``top_elem_midpoint`` runs the two decimal128 exp arguments next to a midpoint of ``dv/tests/cases/elem_midpoint.txt``. It fails when a result is not faithful, and prints each faithful result that is not correctly rounded.
 
+Datapath check
+--------------
+
+A fault-free run never shows trap cause 8. The reference model never expects it, so the scoreboard of every top-level test, and of the accuracy runs that use the top-level testbench, fails a report with cause 8 that no injected fault explains, with the message "datapath check without an injected fault".
+
+``top_residue_subtract`` runs 15,376 effective subtractions of add, subtract and FMA, the case in which the adder leaves out the +1 of the ten's complement because its sticky bit is set. It covers every alignment distance from 0 to p+3 digits and the distances 40, 100, 400 and the largest of the format, both result signs, subtrahends dropped in part, in whole and at the edge of the window, all-nines coefficients and multiples of 9, in every rounding direction and the dynamic mode, in both formats and encodings, with the exact cases beside them. It includes decimal64 1234567890123456 - 0.001 and a decimal128 case of the same shape. The test fails when a result differs from the model or a report has cause 8, and when a class, format or direction lacks an exact or an inexact case.
+
+``unit_residue`` checks ``vdf_residue`` at every length from 1 to 70 digits in BCD and BCD-4221, which covers every length that the RTL instantiates, against residues from its Python generator, and the modulo-9 functions of ``vdf_residue_pkg`` on every input.
+
+Fault campaign
+~~~~~~~~~~~~~~
+
+The fault tests flip single bits of the checked registers from the testbench, by hierarchical write, with no hook in the RTL. ``dv/top/vdf_fault_table.svh`` lists each register with its width, its group (digit, residue, alignment, selection or control) and the valid and tag of the stage that holds it. A flip is made at the falling edge of a cycle in which the register holds the chosen operation, so that the next rising edge takes the flipped value and the register then updates as usual. ``top_fault_directed`` checks this on a trace of the register.
+
+Each flipped operation is classified at its commit against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+   * - masked
+     - no cause 8, and the committed result, report and flags equal the model's
+   * - detected
+     - cause 8 in the report and at commit, with no register write and no flag change; the core model then flushes with the trap's tag and executes the operation and everything younger again, and the new execution must match the model
+   * - silent
+     - no cause 8, and a committed result or flag that differs from the model; the committed state is taken over so that later checks go on
+
+Only operations that the check covers are flipped: finite or zero operands and a finite or zero result in the model, finite binary64 sides of a conversion, and no trapping, illegal or status operation (*Interface*, *Datapath check*). Other operations stay in the stimulus unflipped and are counted as skipped. One flip is in flight at a time, and an operation executed again is not flipped, so that no flip is lost to the flush of a detected one. Registers held seldom are chosen first. Operands include multiples of 9, all-nines coefficients in both formats, inexact effective subtractions and cancelling FMAs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Registers and operations
+   * - ``top_fault_add``
+     - vdf_add, the holding line and the first-stage check registers of vdf_round, over every class of the add pipe, with adds that wait in the holding line behind FMAs
+   * - ``top_fault_mul``
+     - vdf_mul, its array and sum, over multiply and FMA in both formats
+   * - ``top_fault_pass``
+     - the borrowed-pass delay and verdict registers of vdf_mul and the error bits of vdf_elem and vdf_bin, over exp, ln, log10, 10^x and both binary64 conversions
+   * - ``top_fault_directed``
+     - the flip engine, cause 8 ahead of an enabled invalid, overflow and inexact trap, the four review cases of *Design review* (findings 16 to 19), a faulty result bypassed to a younger operation and read by a store, a flush of the faulty operation before its commit, cause 8 in either commit lane, and a reset during the campaign with work in the first cycle after it
+
+A campaign ends once every bit of every register of its table has been flipped and every group has 40 classified flips, and it fails when a bit was never flipped by its cycle limit. A silent flip of a digit register fails the test with a line that gives the operation, operands, register, bit, expected and seen values. Silent flips of the other groups are printed in the same way and counted, and do not fail the test, because the check does not cover them in full (a flipped operand select of a compare, for example, picks the other operand with a correct residue). The log gives the counts of each group.
+
+RTL assertions are off in the fault tests, because a flip breaks data invariants that the assertions state for fault-free operation. Verilator ignores the scope argument of ``$assertoff``, so they are off in the whole design. The scoreboard and the invariant monitors stay on.
+
+The check of data exceptions that arrive with cause 8 is made in ``unit_round``, because no checked operation raises a data exception at the top level. ``unit_round``, ``unit_elem`` and ``unit_bin`` also drive records and pass verdicts that fail the check, including the last pass of an operation.
+
 Stress test
 -----------
 
@@ -268,6 +318,8 @@ M71 clears a flag of vdf_elem in cycles where the flag is not read. eqy cannot p
 M73 sets the first carry of the leading-digit sum of W. An assertion of vdf_elem_log catches it by checking the five-digit estimate against its digits and carry bits, and before that assertion the row survived ``unit_elem``. The sum is a function of vdf_elem_types_pkg that vdf_elem_iter also calls for the first-factor index, so the row reaches both modules.
 
 M90 drops the product-exit bookings of a binary64 conversion. The result is the same in every state reached from reset: a conversion pass and every other product that can meet it at the exit take 8 cycles, so their entry bookings already meet, and a decimal128 multiply, whose product takes 10 cycles, shares at least one of its two array cycles with the conversion whenever their exits meet. Before the assertion ``a_bin_exits`` of vdf_reserve the row survived ``ctrl_bin_booking``, and eqy cannot prove it because the exit tables of the two designs differ and the proof starts from any state of them. The assertion checks that a conversion books each product exit one multiply latency after its pass entry, and ``ctrl_bin_booking`` now fails on the row.
+
+M99 to M114 were drawn from the lines that residue checking added, with vdf_round, vdf_round_pkg, vdf_round_bin, vdf_elem, vdf_bin and vdf_mul as control files and vdf_add, vdf_align, vdf_residue, vdf_residue_pkg and the other multiplier files as datapath files. The vdf_bin rows fall on the load enables of its datapath registers. M102 and M108 run a parity loop one digit past its vector, which writes nothing, and eqy proves them equivalent. Mutants that weaken a check are caught by the fault tests (M109 by ``top_fault_add``, M112 and M113 by the review cases of ``top_fault_directed``), and mutants that break a prediction by the false-alarm check of ordinary tests. M110 reports a digit cut at the first-pass merge only when both carry-save vectors hold one. A flip in one tree vector above the merge is then dropped whole and the product stays right, so the campaign sees no silent result. ``top_fault_directed`` flips such a digit in the high pass of a small decimal128 product and expects cause 8. P06 drops the carry that an effective subtraction leaves out under sticky from the prediction of vdf_add, and ``top_residue_subtract`` fails on it. P07 sends multiply records without a check, and ``top_fault_mul`` fails on it.
 
 The trap cause of vdf_round moved into a function of vdf_round_pkg that the binary64 stage also calls, so M20 and M23 apply the same faults to the function's lines and reach both result kinds.
 
