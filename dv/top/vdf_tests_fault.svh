@@ -651,6 +651,11 @@
     fault_case("(10^34-1) squared, 10^35 added to the high sum", OP_MUL, wide,
                value_at(wide, 1'b0, ten(34) - 128'd1, 0), value_at(wide, 1'b0, ten(34) - 128'd1, 0),
                value_at(wide, 1'b0, 128'd0, 0), "u_mul.u_array.add_sum_high_r", 4, -1);
+    // the high pass of a small decimal128 product has no digit at the merge cut, so a weight-1 flip
+    // at product digit 51 is dropped whole at the merge and only the cut check can report it
+    fault_case("decimal128 3 x 7, a digit above the merge in the high pass", OP_MUL, wide,
+               value_at(wide, 1'b0, 128'd3, 0), value_at(wide, 1'b0, 128'd7, 0),
+               value_at(wide, 1'b0, 128'd0, 0), "u_mul.u_array.tree_sum_r[2]", 156, -1);
     fault_case("max(5, 3), the 5 made 1", OP_MAX, FMT_D64_DPD, d64(1'b0, 128'd5, 0),
                d64(1'b0, 128'd3, 0), d64(1'b0, 128'd0, 0), "u_add.s2_hi_r", 2, 5);
     fault_case("FMA leading-digit count 31 made 63", OP_FMA, FMT_D64_DPD,
