@@ -21,9 +21,9 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 ## Release
 
-This tree is release 1.0 of Vilaine-DFPU with correctly rounded conversion between binary64 and decimal64 added, the first item of the later work of the requirements. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `.ci/run` passes `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `make pnr` has laid out all 22 partitions with every net routed, no router DRC violation and no negative setup or hold slack at either corner, 12 of them for the binary64 conversions. Each figure under Measured results names the make target that measured it.
+This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim` and `make accuracy` pass, each run on its own, and the mutants that residue checking added are caught, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `.ci/run` has not been run end to end on this tree, and `make mutants` has not been run over the older rows (see the known issues). Residue checking changed the RTL of 12 of the 22 layout partitions. Seven of them have been laid out again with every net routed, no router DRC violation and no negative setup or hold slack at either corner, and five (vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_elem_glue and vdf_div) have not, so `make pnr` is not closed on this tree. Each figure under Measured results names the make target that measured it.
 
-Four figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, and `.ci/run` takes 34 minutes on 2 cores against the half hour aimed at. The rest of the later work of the requirements is not built: residue checking on the adder and multiplier, a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
+Five figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, `.ci/run` takes longer than the half hour aimed at, and not every partition that residue checking changed has been laid out again. The rest of the later work of the requirements is not built: a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
 ## Features
 
@@ -39,6 +39,7 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 - Rounding in the five directions with preferred exponents, clamping, overflow, underflow and subnormal results, and canonical DPD and BID encoding of every result.
 - Status read and write with dynamic rounding and trap enables, traps reported at completion and taken at commit, and data exceptions and illegal operations that always trap and write nothing.
 - Correctly rounded conversion between binary64 and decimal64 in both directions, in every rounding direction and both decimal encodings, with the binary64 image in the integer field of the operation and of the report. The fine part of the exponent is applied exactly, as a binary shift ahead of the shared BID decoder or a digit shift of the coefficient, and the coarse part picks one of 114 constants of 48 digits, rounded up, whose product with the source takes three borrowed multiplier passes booked at issue. The rounding record is exact or off the rounding boundaries by construction, which an exhaustive continued-fraction search over every exponent proves, and binary64 results are rounded in a fourth stage of vdf_round after the shared BCD-to-binary encoder.
+- Residue checking of the coefficient arithmetic of vdf_add and vdf_mul modulo 9. Each checked operation carries a predicted residue from the residues of its inputs and of the digits that its pipe drops into sticky, and vdf_round compares it with the residue of the record it receives. The alignment amounts are computed a second time from the exponents, the subtraction of compare, min and max is checked before it picks, the multiplier digits, stored multiples and decimal128 hold registers carry a parity bit per digit, every borrowed pass is checked in vdf_mul and its verdict joins the owner's record, and carries or digits that fault-free operation cannot produce are errors. A failure completes as trap cause 8, datapath check, ahead of every other cause and whatever the trap enables, so the core can flush and execute the operation again. No latency or throughput changes. The interface manual lists what is checked and what is not (*Interface*, *Datapath check*).
 - The 16-entry completion buffer, two commit lanes, the 16-entry load and store queue with stores released at commit, and flush at any tag, including a divide or elementary operation in flight and its borrowed passes.
 
 ## Building and testing
@@ -47,7 +48,7 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/vdf_top.f`. It also runs `rtl/gen_vdf_elem_pkg.py` and `rtl/gen_vdf_bin_rom.py` and fails unless their output matches the committed vdf_elem and vdf_bin tables byte for byte. |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets. |
-| `make test` | Builds the eight testbenches side by side and runs every test in `dv/tests.txt`. |
+| `make test` | Builds the nine testbenches side by side and runs every test in `dv/tests.txt`. |
 | `make accuracy` | Runs the accuracy targets of the elementary functions and the binary64 conversions through the top-level testbench. |
 | `make coverage` | Checks line, branch and cover-point coverage of the RTL on testbenches built with Verilator coverage, reusing the runs of `make test` that are unchanged. |
 | `make formal` | SymbiYosys proofs on vdf_retire with a 4-entry buffer and on vdf_issue with its 8-entry queue, side by side. |
@@ -121,15 +122,31 @@ Pairs of figures are decimal64 and decimal128.
 | closest binary64 to decimal64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 90.7 (0x1733E07D2C0CB1E9) | `make bin-search` |
 | closest decimal64 to binary64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 8.4e11 (3743626360493413E-165) | `make bin-search` |
 
+### Datapath check
+
+| Figure | Target | Measured | Make target | Test |
+|---|---|---|---|---|
+| cause 8 without an injected fault, every top-level test and accuracy run | none | none | `make test`, `make accuracy` | every top_* test |
+| inexact effective subtractions of add, subtract and FMA, every alignment distance, direction, format and encoding | no cause 8, every result as the reference model | 15,376 operations, none | `make test` | top_residue_subtract |
+| silent flips of digit registers (BCD and BCD-4221 data, multiples and multiplier digits) | none | none of 8,804 classified (209 masked and 1,639 detected in vdf_add, the holding line and vdf_round, 523 and 5,585 in vdf_mul, 816 detected in the borrowed passes, 32 detected in the directed cases) | `make test` | top_fault_add, top_fault_mul, top_fault_pass, top_fault_directed |
+| bits of the checked registers flipped in CI | every bit at least once | every bit of every register of the fault table | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
+| time of the four fault tests on 2 cores | at most 3 minutes | 41.6 s | `make test` | top_fault_* |
+| silent flips of residue, alignment, selection and control registers | counted and printed | 7 of 1,223 classified (see the known issues) | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
+| review findings 16 to 19 with their flips, cause 8 priority, bypass, flush, both commit lanes and reset | detected, or no trap after a flush | all as expected | `make test` | top_fault_directed |
+| residue tree at every length from 1 to 70 digits in both digit codes | no mismatch | 29,040 checks, none failed | `make test` | unit_residue |
+| cause 8 ahead of every other cause, records that fail their check in each result kind | as the interface manual | 42,599 checks pass, 360 of them failed records | `make test` | unit_round |
+
+The fault figures were measured on commit 87f54e2, whose RTL and testbench are those of this tree, with the coverage build of `make test` pinned to 2 cores. Only operations that the check covers are flipped (finite or zero operands and result), one flip in flight at a time. A detected operation traps with cause 8 at its own commit with no register or flag change, and the core model flushes and executes it again against the reference model. The verification manual describes the campaign (*Verification*, *Datapath check*).
+
 ### Coverage
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line coverage | 90% | 100% (3,061 of 3,061) | `make coverage` |
-| RTL branch coverage | 90% | 100% (1,440 of 1,440) | `make coverage` |
+| RTL line coverage | 90% | 97.8% (3,205 of 3,276) | `make coverage` |
+| RTL branch coverage | 90% | 99.8% (1,506 of 1,509) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured by `.ci/run` on commit 3d3409a, whose RTL and tests are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,612 lines and 1,359 branch arms, most of them the generated constant tables).
+Coverage was measured by `make coverage` on commit d6dfb61, whose RTL is that of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the three unhit branch arms are the two arms of the pass-verdict condition in vdf_bin's stage records and the digit check of `bcd_valid` in vdf_pkg.
 
 ### Formal
 
@@ -152,18 +169,18 @@ The commit bound holds when results arrive within 6 cycles and a ready head comm
 | control outputs of the whole-block netlist | every control output known | 9,070 checks passed, 0 failed | `make gate` |
 | results of the whole-block netlist | every result as the reference model | 156 checks passed, 0 failed | `make gate` |
 
-The netlists are those of `make synth` on commit abf2832 (see *Synthesis*). The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
+The netlists are those of `make synth` on commit 47ece12 with vdf_hold of commit aeaa062 (see *Synthesis*), and the reference model finds no cause 8 among their results. The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
 
 ### Mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| mutants caught by their tests | every mutant caught or proved equivalent | 81 | `make mutants` |
-| mutants proved equivalent with eqy | | 3 (M19, M66, M83) | `make mutants` |
+| mutants caught by their tests | every mutant caught or proved equivalent | 81 before residue checking, and 14 of the 16 rows M99 to M114 | `make mutants` |
+| mutants proved equivalent with eqy | | 3 before (M19, M66, M83), and M19, M102 and M108 on this tree | `make mutants` |
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
-| planted bugs caught | every planted bug caught | 5 (P01 to P05) | `make mutants` |
+| planted bugs caught | every planted bug caught | 5 before (P01 to P05), and P06 and P07 on this tree | `make mutants` |
 
-The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures come from `.ci/run` on commit 3d3409a, whose RTL and tests are those of this tree.
+The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures before residue checking come from `.ci/run` on commit 3d3409a. M99 to M114 were drawn from the lines that residue checking added, with vdf_round, vdf_round_pkg, vdf_round_bin, vdf_elem, vdf_bin and vdf_mul as control files, and P06 and P07 are planted by hand: a subtract prediction that ignores the left-out carry, which `top_residue_subtract` catches, and multiply records without a check, which `top_fault_mul` catches. These rows, and M19 whose module changed, were run on this tree with `dv/mutants/run_mutants.py` by id. M110 survived the campaign, because a single flip above the first-pass merge is dropped whole and leaves the product right, and is caught by a directed case of `top_fault_directed` that expects cause 8 for such a flip. The older rows were moved onto the lines where the feature left them, and have not been run again on this tree.
 
 ### Synthesis
 
@@ -173,25 +190,25 @@ The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_e
 |---|---|---|---|---|---|---|
 | vdf_issue | 12,374 | 1,628 | 364 | 37 | 511 | 37 |
 | vdf_unpack | 54,781 | 7,045 | 81 | 48 | 762 | 48 |
-| vdf_add | 14,632 | 2,019 | 1,038 | 37 | 1,258 | 37 |
-| vdf_hold | 4,410 | 696 | 762 | 50 | 1,485 | 50 |
-| vdf_mul | 111,404 | 14,505 | 439 | 37 | 911 | 37 |
-| vdf_div | 34,453 | 3,867 | 37 | 47 | 37 | 47 |
-| vdf_elem | 105,977 | 11,610 | 237 | 47 | 237 | 47 |
-| vdf_cvt | 2,359 | 388 | 1,342 | 49 | 1,510 | 49 |
-| vdf_bin | 19,055 | 2,454 | 896 | 37 | 1,390 | 37 |
-| vdf_round | 26,929 | 3,160 | 120 | 49 | 120 | 49 |
+| vdf_add | 47ece12 | 21,005 | 2,735 | 53% | 236 | 25 | 1,247 | 21 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_hold | aeaa062 | 5,328 | 783 | 55% | 491 | 46 | 775 | 43 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_mul | 122,796 | 16,270 | 146 | 37 | 727 | 37 |
+| vdf_div | 34,459 | 3,867 | 37 | 47 | 37 | 47 |
+| vdf_elem | 104,739 | 11,467 | 318 | 47 | 318 | 47 |
+| vdf_cvt | aeaa062 | 2,991 | 429 | 56% | 1,094 | 37 | 1,485 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_bin | 47ece12 | 23,176 | 2,803 | 51% | 616 | 34 | 1,278 | 49 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_round | 47ece12 | 27,684 | 3,270 | 50% | 54 | 32 | 1,055 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 | vdf_retire | 84,072 | 9,767 | 480 | 50 | 425 | 50 |
 | vdf_lsq | 33,727 | 3,948 | 473 | 52 | 883 | 52 |
-| vdf_top glue | 1,157 | 143 |  |  | 1,461 | 173 |
-| whole block | 505,330 | 61,229 |  |  | 37 | 37 |
+| vdf_top glue | 1,181 | 149 |  |  | 1,461 | 173 |
+| whole block | 524,594 | 63,906 |  |  | 37 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 37 | 0 | 74 | 0 |
 | BC | 1,160 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit abf2832, which took 26 minutes with two jobs. The RTL changed after that commit only in assertions, comments, package types and parameter derivations, and `make netlist-check` gives the same netlist of every unit and of vdf_top on this tree. The worst setup path of the block is the residual of vdf_div (+37 ps). vdf_round's worst path, +120 ps, ends at its output register after the binary64 stage, and vdf_unpack alone has +81 ps at the BCD register of its shared converter, which the binary shift of a binary64 source now feeds (+762 ps in vdf_top). vdf_bin with its tables takes 19,055 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits. The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
+These figures come from `make synth` on commit 47ece12, which took 16 minutes with eight jobs, and for vdf_hold from `make synth-vdf_hold` on commit aeaa062, the only unit whose RTL changed after 47ece12. The whole block was timed again with that vdf_hold netlist. Residue checking grew the block by 19,264 cells over the 505,330 of the tree without it (`make synth` on commit abf2832), against the 20,000 of its budget: 11,392 in vdf_mul, 4,464 in vdf_add, 723 in vdf_round and 118 in vdf_hold for the checks, 3,769 in vdf_bin for the load enables of its datapath registers and the pass verdicts, and 36 in vdf_div, vdf_cvt and the glue of vdf_top for the wider record, while vdf_elem, whose RTL gained one error bit, came out 1,238 cells smaller. The worst setup path of the block is still the residual of vdf_div (+37 ps). vdf_mul alone has +146 ps at the pass verdict register (+727 ps in vdf_top), vdf_round +209 ps at its output register after the binary64 stage, and vdf_unpack alone has +81 ps at the BCD register of its shared converter, which the binary shift of a binary64 source feeds (+762 ps in vdf_top). vdf_bin with its tables takes 22,824 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits. The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
 
 ### Layout
 
@@ -203,30 +220,36 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_unpack_convert | abf2832 | 31,246 | 3,803 | 55% | 19 | 47 | 989 | 44 | 0 at both corners | 0 | 0 | same |
 | vdf_unpack_lane | abf2832 | 9,128 | 1,130 | 51% | 513 | 58 | 803 | 49 | 0 at both corners | 0 | 0 | same |
 | vdf_unpack_glue | abf2832 | 5,603 | 515 | 6% | 895 | 41 | 969 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_glue | abf2832 | 4,318 | 325 | 4% | 294 | 330 | 622 | 295 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_glue | abf2832 | 11,276 | 1,302 | 27% | 481 | 31 | 793 | 43 | 0 at both corners | 0 | 0 | same |
-| vdf_add | abf2832 | 16,382 | 2,150 | 54% | 893 | 27 | 1,393 | 19 | 0 at both corners | 0 | 0 | same |
-| vdf_cvt | abf2832 | 2,983 | 428 | 56% | 1,196 | 37 | 1,547 | 50 | 0 at both corners | 0 | 0 | same |
-| vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | equivalent |
-| vdf_div | abf2832 | 37,136 | 4,077 | 53% | 12 | 35 | 836 | 49 | 0 at both corners | 0 | 0 | same |
-| vdf_bin | 2cc50f2 | 20,136 | 2,516 | 52% | 651 | 29 | 1,286 | 23 | 0 at both corners | 0 | 0 | same |
-| vdf_round | 2cc50f2 | 26,981 | 3,151 | 50% | 58 | 35 | 1,036 | 50 | 0 at both corners | 0 | 0 | same |
-| vdf_hold | c217bde | 5,158 | 755 | 55% | 491 | 21 | 779 | 40 | 0 at both corners | 0 | 0 | equivalent |
+| vdf_glue | aeaa062 | 4,369 | 330 | 4% | 490 | 328 | 739 | 294 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_elem_glue | abf2832 | 11,276 | 1,302 | 27% | 481 | 31 | 793 | 43 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
+| vdf_add | 47ece12 | 21,005 | 2,735 | 53% | 236 | 25 | 1,247 | 21 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_cvt | aeaa062 | 2,991 | 429 | 56% | 1,094 | 37 | 1,485 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
+| vdf_div | abf2832 | 37,136 | 4,077 | 53% | 12 | 35 | 836 | 49 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
+| vdf_bin | 47ece12 | 23,176 | 2,803 | 51% | 616 | 34 | 1,278 | 49 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_round | 47ece12 | 27,684 | 3,270 | 50% | 54 | 32 | 1,055 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_hold | aeaa062 | 5,328 | 783 | 55% | 491 | 46 | 775 | 43 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 | vdf_lsq | d4a08e3 | 34,010 | 4,033 | 51% | 62 | 43 | 580 | 53 | 0 at both corners | 0 | 0 | same |
 | vdf_regfile_slice | eb29ae7 | 13,264 | 1,587 | 50% | 260 | 28 | 644 | 65 | 0 at both corners | 0 | 0 | same |
 | vdf_retire_glue | d4a08e3 | 27,387 | 3,413 | 52% | 38 | 38 | 601 | 51 | 0 at both corners | 0 | 0 | equivalent |
-| vdf_mul_subtree | 9be4032 | 20,549 | 2,342 | 52% | 95 | 25 | 982 | 62 | 0 at both corners | 0 | 0 | same |
-| vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 | equivalent with map |
+| vdf_mul_subtree | 9be4032 | 20,549 | 2,342 | 52% | 95 | 25 | 982 | 62 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
+| vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
 | vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_final | eb29ae7 | 5,514 | 561 | 53% | 57 | 24 | 589 | 51 | 0 at both corners | 0 | 0 | same |
+| vdf_elem_final | aeaa062 | 5,524 | 562 | 53% | 51 | 24 | 588 | 52 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 
-The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` on this tree gives the same netlists as the synthesis of commit abf2832 for every partition that this synthesis holds. Against the netlists that the layouts of commit abf2832 were made from, it gives the same netlist for each of those partitions except vdf_mul_glue, which is equivalent because its glue file lists two ports in the other order. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
+Residue checking changed the RTL of 12 partitions. Seven of them (vdf_round, vdf_add, vdf_bin, vdf_hold, vdf_cvt, vdf_elem_final and vdf_glue) were laid out again from the RTL of this tree, on commits 47ece12 and aeaa062, whose RTL of those partitions is that of this tree, and meet timing at both corners with every net routed and no DRC violation. vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_elem_glue and vdf_div keep layouts of the RTL before residue checking and have not been laid out again (see the known issues). vdf_div and vdf_elem_glue changed only through the wider rounding record and the pass verdict port. The other ten partitions keep their layouts, and residue checking did not change their RTL. The layouts before residue checking are described as follows. The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` on this tree gives the same netlists as the synthesis of commit abf2832 for every partition that this synthesis holds. Against the netlists that the layouts of commit abf2832 were made from, it gives the same netlist for each of those partitions except vdf_mul_glue, which is equivalent because its glue file lists two ports in the other order. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
+
+- vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_elem_glue and vdf_div have not been laid out again after residue checking, the first attempt at closing the layout of the feature. vdf_mul_glue and vdf_elem_glue were in detailed routing when this tree was written, and vdf_mul_sum took 2 hours 40 minutes before. The other seven changed partitions meet timing at both corners, the tightest vdf_elem_final at +51 ps and vdf_round at +54 ps at the slow corner (`make pnr`). `make synth` meets 384 MHz at both corners for the whole block, with +146 ps in vdf_mul alone and +727 ps at its endpoints in vdf_top.
+- The datapath check covers operations on finite operands with a finite or zero result, as the architecture defines it (*Interface*, *Datapath check*). A flip in the payload of a NaN result, or in any register of an operation with a NaN or infinite operand, commits a wrong result without a trap. The fault campaign therefore flips only covered operations, and counted 1,445 skipped operations in its three campaigns.
+- The fault campaign found 7 silent flips outside the digit registers, which the check does not promise to catch: 3 of `u_add.s1_eff_sub_r` and 1 of `u_add.s1_a_is_hi_r` on compare and minimum, whose flipped select takes the other operand or sign with a consistent residue, 2 of the exponent register `u_add.s1_hi_exp_r`, which moves the result exponent, and 1 of `u_mul.u_sum.norm_negative_r`, which picks the sign of the result (`make test`, top_fault_add and top_fault_mul). A flip of a sticky bit of an effective addition, or of the pass kind that tells the low pass of a decimal128 multiply to merge the high pass, can be silent in the same way (the second when the high product's residue is 0), although the campaign has not seen one.
+- The fault tests run with every RTL assertion off, because a flip breaks data invariants that the assertions state for fault-free operation, and Verilator 5.052 ignores the scope argument of `$assertoff`. The scoreboard and the invariant monitors stay on.
+- The flip engine writes a register at the falling edge after the testbench has sampled the cycle. That order rests on the way Verilator schedules the two processes, which the language standard leaves open. `top_fault_directed` checks it on a register trace in every run.
 
 - Remainders whose integer quotient has more than p digits miss the divider figure by one cycle per extra digit, because a radix-10 recurrence yields one digit per cycle. The worst case, at the largest exponent difference, takes 789 cycles in vdf_div for decimal64 and 12,327 for decimal128 (`make test`, top_div_latency). A flush stops it in any cycle.
 - The remainder figure of `top_div_latency` (23, 41) rests on one directed operand pair per format (x = 10^(p-1) at exponent p, y = 10^p - 1), a remainder with p+1 iterations and a p-digit quotient. Without it the drawn remainders of that test reach 22 and 40 cycles.
@@ -250,7 +273,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` took 2,057 s (34.3 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 886 s and `make accuracy` 588 s of it, and those two targets have not been shortened (*Verification*, *Continuous integration*).
+- `.ci/run` has not been run end to end on this tree. Its targets were run one by one on this machine while layouts used the other cores, and the older rows of `make mutants` were not run again. Residue checking adds the fault tests (41.6 s on 2 cores), `top_residue_subtract` (8 s), the build of `unit_residue` and 18 mutant rows to it. Before residue checking, `.ci/run` took 2,057 s (34.3 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 886 s and `make accuracy` 588 s of it, and those two targets have not been shortened (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
