@@ -122,6 +122,8 @@ Pairs of figures are decimal64 and decimal128.
 | closest binary64 to decimal64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 90.7 (0x1733E07D2C0CB1E9) | `make bin-search` |
 | closest decimal64 to binary64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 8.4e11 (3743626360493413E-165) | `make bin-search` |
 
+The accuracy figures were measured by `make accuracy` on this tree, in 750 s for the elementary functions and 81 s for the binary64 conversions on 2 cores, and are the same as before residue checking.
+
 ### Datapath check
 
 | Figure | Target | Measured | Make target | Test |
@@ -142,11 +144,11 @@ The fault figures were measured on commit 87f54e2, whose RTL and testbench are t
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line coverage | 90% | 97.8% (3,205 of 3,276) | `make coverage` |
-| RTL branch coverage | 90% | 99.8% (1,506 of 1,509) | `make coverage` |
+| RTL line coverage | 90% | 97.9% (3,206 of 3,276) | `make coverage` |
+| RTL branch coverage | 90% | 99.9% (1,507 of 1,509) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured by `make coverage` on commit d6dfb61, whose RTL is that of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the three unhit branch arms are the two arms of the pass-verdict condition in vdf_bin's stage records and the digit check of `bcd_valid` in vdf_pkg.
+Coverage was measured by `make coverage` on the RTL and tests of commit d6dfb61 with the exclusions of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the two unhit branch arms are those of the pass-verdict condition in vdf_bin's stage records, a block that Verilator also counts only at time 0.
 
 ### Formal
 
