@@ -21,7 +21,7 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 ## Release
 
-This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim` and `make accuracy` pass, each run on its own, and the mutants that residue checking added are caught, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `.ci/run` has not been run end to end on this tree, and `make mutants` has not been run over the older rows (see the known issues). Residue checking changed the RTL of 12 of the 22 layout partitions. Seven of them have been laid out again with every net routed, no router DRC violation and no negative setup or hold slack at either corner, and five (vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_elem_glue and vdf_div) have not, so `make pnr` is not closed on this tree. Each figure under Measured results names the make target that measured it.
+This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim` and `make accuracy` pass, each run on its own, and the mutants that residue checking added are caught, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `.ci/run` has not been run end to end on this tree, and `make mutants` has not been run over the older rows (see the known issues). Residue checking changed the RTL of 12 of the 22 layout partitions. Eight of them have been laid out again with every net routed, no router DRC violation and no negative setup or hold slack at either corner, and four (vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue and vdf_div) have not, so `make pnr` is not closed on this tree. Each figure under Measured results names the make target that measured it.
 
 Five figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, `.ci/run` takes longer than the half hour aimed at, and not every partition that residue checking changed has been laid out again. The rest of the later work of the requirements is not built: a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
@@ -223,7 +223,7 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_unpack_lane | abf2832 | 9,128 | 1,130 | 51% | 513 | 58 | 803 | 49 | 0 at both corners | 0 | 0 | same |
 | vdf_unpack_glue | abf2832 | 5,603 | 515 | 6% | 895 | 41 | 969 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_glue | aeaa062 | 4,369 | 330 | 4% | 490 | 328 | 739 | 294 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_elem_glue | abf2832 | 11,276 | 1,302 | 27% | 481 | 31 | 793 | 43 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
+| vdf_elem_glue | aeaa062 | 11,403 | 1,316 | 27% | 434 | 35 | 803 | 41 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 | vdf_add | 47ece12 | 21,005 | 2,735 | 53% | 236 | 25 | 1,247 | 21 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 | vdf_cvt | aeaa062 | 2,991 | 429 | 56% | 1,094 | 37 | 1,485 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 | vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
@@ -241,13 +241,13 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
 | vdf_elem_final | aeaa062 | 5,524 | 562 | 53% | 51 | 24 | 588 | 52 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
 
-Residue checking changed the RTL of 12 partitions. Seven of them (vdf_round, vdf_add, vdf_bin, vdf_hold, vdf_cvt, vdf_elem_final and vdf_glue) were laid out again from the RTL of this tree, on commits 47ece12 and aeaa062, whose RTL of those partitions is that of this tree, and meet timing at both corners with every net routed and no DRC violation. vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_elem_glue and vdf_div keep layouts of the RTL before residue checking and have not been laid out again (see the known issues). vdf_div and vdf_elem_glue changed only through the wider rounding record and the pass verdict port. The other ten partitions keep their layouts, and residue checking did not change their RTL. The layouts before residue checking are described as follows. The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` on this tree gives the same netlists as the synthesis of commit abf2832 for every partition that this synthesis holds. Against the netlists that the layouts of commit abf2832 were made from, it gives the same netlist for each of those partitions except vdf_mul_glue, which is equivalent because its glue file lists two ports in the other order. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
+Residue checking changed the RTL of 12 partitions. Eight of them (vdf_round, vdf_add, vdf_bin, vdf_hold, vdf_cvt, vdf_elem_final, vdf_elem_glue and vdf_glue) were laid out again from the RTL of this tree, on commits 47ece12 and aeaa062, whose RTL of those partitions is that of this tree, and meet timing at both corners with every net routed and no DRC violation. vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue and vdf_div keep layouts of the RTL before residue checking and have not been laid out again (see the known issues). vdf_div changed only through the wider rounding record. The other ten partitions keep their layouts, and residue checking did not change their RTL. The layouts before residue checking are described as follows. The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` on this tree gives the same netlists as the synthesis of commit abf2832 for every partition that this synthesis holds. Against the netlists that the layouts of commit abf2832 were made from, it gives the same netlist for each of those partitions except vdf_mul_glue, which is equivalent because its glue file lists two ports in the other order. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
-- vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue, vdf_elem_glue and vdf_div have not been laid out again after residue checking, the first attempt at closing the layout of the feature. vdf_mul_glue and vdf_elem_glue were in detailed routing when this tree was written, and vdf_mul_sum took 2 hours 40 minutes before. The other seven changed partitions meet timing at both corners, the tightest vdf_elem_final at +51 ps and vdf_round at +54 ps at the slow corner (`make pnr`). `make synth` meets 384 MHz at both corners for the whole block, with +146 ps in vdf_mul alone and +727 ps at its endpoints in vdf_top.
+- vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue and vdf_div have not been laid out again after residue checking, the first attempt at closing the layout of the feature. vdf_mul_glue was in detailed routing when this tree was written, and vdf_mul_sum took 2 hours 40 minutes before. The other eight changed partitions meet timing at both corners, the tightest vdf_elem_final at +51 ps and vdf_round at +54 ps at the slow corner (`make pnr`). `make synth` meets 384 MHz at both corners for the whole block, with +146 ps in vdf_mul alone and +727 ps at its endpoints in vdf_top.
 - The datapath check covers operations on finite operands with a finite or zero result, as the architecture defines it (*Interface*, *Datapath check*). A flip in the payload of a NaN result, or in any register of an operation with a NaN or infinite operand, commits a wrong result without a trap. The fault campaign therefore flips only covered operations, and counted 1,445 skipped operations in its three campaigns.
 - The fault campaign found 7 silent flips outside the digit registers, which the check does not promise to catch: 3 of `u_add.s1_eff_sub_r` and 1 of `u_add.s1_a_is_hi_r` on compare and minimum, whose flipped select takes the other operand or sign with a consistent residue, 2 of the exponent register `u_add.s1_hi_exp_r`, which moves the result exponent, and 1 of `u_mul.u_sum.norm_negative_r`, which picks the sign of the result (`make test`, top_fault_add and top_fault_mul). A flip of a sticky bit of an effective addition, or of the pass kind that tells the low pass of a decimal128 multiply to merge the high pass, can be silent in the same way (the second when the high product's residue is 0), although the campaign has not seen one.
 - The fault tests run with every RTL assertion off, because a flip breaks data invariants that the assertions state for fault-free operation, and Verilator 5.052 ignores the scope argument of `$assertoff`. The scoreboard and the invariant monitors stay on.
