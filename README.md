@@ -192,14 +192,14 @@ The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_e
 |---|---|---|---|---|---|---|
 | vdf_issue | 12,374 | 1,628 | 364 | 37 | 511 | 37 |
 | vdf_unpack | 54,781 | 7,045 | 81 | 48 | 762 | 48 |
-| vdf_add | 47ece12 | 21,005 | 2,735 | 53% | 236 | 25 | 1,247 | 21 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_hold | aeaa062 | 5,328 | 783 | 55% | 491 | 46 | 775 | 43 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_add | 19,096 | 2,587 | 559 | 37 | 665 | 37 |
+| vdf_hold | 4,528 | 719 | 785 | 50 | 1,515 | 50 |
 | vdf_mul | 122,796 | 16,270 | 146 | 37 | 727 | 37 |
 | vdf_div | 34,459 | 3,867 | 37 | 47 | 37 | 47 |
 | vdf_elem | 104,739 | 11,467 | 318 | 47 | 318 | 47 |
-| vdf_cvt | aeaa062 | 2,991 | 429 | 56% | 1,094 | 37 | 1,485 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_bin | 47ece12 | 23,176 | 2,803 | 51% | 616 | 34 | 1,278 | 49 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_round | 47ece12 | 27,684 | 3,270 | 50% | 54 | 32 | 1,055 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| vdf_cvt | 2,365 | 388 | 1,342 | 49 | 1,510 | 49 |
+| vdf_bin | 22,824 | 2,788 | 832 | 47 | 1,388 | 50 |
+| vdf_round | 27,652 | 3,282 | 209 | 49 | 209 | 49 |
 | vdf_retire | 84,072 | 9,767 | 480 | 50 | 425 | 50 |
 | vdf_lsq | 33,727 | 3,948 | 473 | 52 | 883 | 52 |
 | vdf_top glue | 1,181 | 149 |  |  | 1,461 | 173 |
