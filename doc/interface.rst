@@ -8,7 +8,7 @@ The unit has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst
 Tags and order
 --------------
 
-The core assigns 7-bit tags in program order modulo 128 and keeps fewer than 64 in flight. A tag is in flight from its dispatch until its commit, and a store's tag until the load-store unit takes its data. Tag ``a`` is older than tag ``b`` when bit 6 of ``a - b`` (modulo 128) is set. Every rule below that says older or younger uses this comparison.
+The core assigns 7-bit tags in program order modulo 128 and keeps fewer than 64 in flight. A tag is in flight from its dispatch until its commit, and a store's tag until the load-store unit takes its data. Every tag in flight, the last committed tag and a flush tag lie within one window of 64 consecutive tags. Tag ``a`` is older than tag ``b`` when bit 6 of ``a - b`` (modulo 128) is set. Every rule below that says older or younger uses this comparison.
 
 Ports
 -----
@@ -195,6 +195,8 @@ Ports
 
 Every output is driven from a register. The ready and valid outputs are also gated by ``i_rst_n``, and ``o_opc_int`` is cleared by one gate for operations without an integer result. The other outputs of a lane carry a value only in a cycle in which its valid output is high, and are undefined in every other cycle, from reset on.
 
+An offer on either lane may be withdrawn before it is accepted. Fields that an operation does not use are ignored (``i_op_int`` of an add, ``i_op_src_b`` of a one-source operation), but an undefined format or rounding encoding still makes the operation illegal.
+
 Formats and rounding directions
 -------------------------------
 
@@ -359,13 +361,13 @@ Every other opcode is undefined. An operation with an undefined opcode, format o
 Arithmetic follows IEEE 754-2008 with the following choices.
 
 * Tininess is detected before rounding. The underflow flag is raised for a tiny inexact result, and the underflow trap is taken for a tiny result whether exact or not. Minimum, maximum, copy, negate, abs, quantize, rescale, round to integral and the integer and packed conversions return no tiny result.
-* The exact result of an operation is delivered with the exponent closest to its preferred exponent (section 5 of the standard). An inexact result has p digits. A result whose exponent would exceed the largest is clamped by padding its coefficient with zeros where that is exact.
+* The exact result of an operation is delivered with the exponent closest to its preferred exponent (section 5 of the standard). An inexact result has p digits unless it is subnormal or its exponent is fixed (quantize, rescale, round to integral). A result whose exponent would exceed the largest is clamped by padding its coefficient with zeros where that is exact.
 * An exact zero sum or difference of operands of opposite sign is +0, and -0 under roundTowardNegative. A sum of two zeros of the same sign keeps that sign.
 * The invalid-operation result is a quiet NaN with sign 0 and payload 0.
 * When NaNs are among the sources, the result is the first signaling NaN in the order a, b, c, quieted, and otherwise the first quiet NaN in that order, with its sign and its payload trimmed to the low p-1 digits of the destination format. A signaling NaN source raises invalid.
 * Copy, negate and abs change only the sign, raise no flag and keep a signaling NaN signaling, but their result is canonical.
 * minNum and maxNum return the number when one source is a quiet NaN. Of two numerically equal sources, minimum returns the one first in the standard's totalOrder and maximum the other.
-* Quantize and rescale raise invalid when the target exponent is outside the format's range of exponents (decimal64 -398 to 369, decimal128 -6176 to 6111) or when the result would need more than p digits. They raise inexact when digits are dropped, and never overflow or underflow. Quantize with both sources infinite returns a, and with exactly one infinite raises invalid.
+* Quantize and rescale raise invalid when the target exponent is outside the format's range of exponents (decimal64 -398 to 369, decimal128 -6176 to 6111) or when the result would need more than p digits. They raise inexact when digits are dropped, and never overflow or underflow. Quantize with both sources infinite returns a, and with exactly one infinite raises invalid. Rescale of an infinity is invalid. A NaN source follows the NaN rule whatever the target exponent.
 * Round to integral gives exponent max(e, 0) and never underflows.
 * The preferred exponent of a product is the sum of the operands' exponents, of an FMA the smaller of that sum and the addend's exponent, of a quotient the dividend's exponent less the divisor's, and of a square root the operand's exponent halved and rounded toward negative infinity.
 * Remainder returns x - n*y, where n is the integer nearest x/y with ties to even. It is exact, its preferred exponent is the smaller of the two operands' exponents, and a zero remainder has the sign of x. The remainder of an infinity or by a zero is invalid, and remainder(x, infinity) of a finite x is x.
@@ -596,7 +598,7 @@ Commit
 
 The core commits up to two tags per cycle in program order, lane 0 the older. Lane 1 is used only together with lane 0. Each committed tag must be the oldest uncommitted operation, load or store. An operation or load can be committed from the cycle after its report, and a store from the cycle after its dispatch. A trapping operation is committed with nothing younger in the same cycle.
 
-* An operation commit writes its destination, ORs its flags into the status register, or for a status write replaces the status register.
+* An operation commit writes its destination and ORs its flags into the status register. A compare, a conversion to an integer or to binary64 and a status read write no register, and a status write writes no register and replaces the status register.
 * A load commit writes its data to its register.
 * A store commit reads its register and queues the data for the load-store unit. Committed stores leave on ``o_st_*`` in commit order, at most one per cycle, under ``i_st_ready``. An offered store keeps its tag, width and data on the port until it is taken.
 
@@ -703,7 +705,7 @@ Latencies count from the cycle in which the core transfers the operation to the 
      - 1 after its data
      - 1 after its data
 
-A remainder whose integer quotient has more than 16 digits (decimal64) or 34 digits (decimal128) takes one more cycle in vdf_div for each further digit, up to 789 and 12,327 cycles at the largest exponent difference, so the divide figures hold for a remainder only up to that quotient length. Conversions take the figure of their result format, conversions to an integer take the decimal128 figure whatever their format, and an illegal operation takes the decimal64 figure of the add pipe. A decimal128 BID operation with two or three register sources adds one or two cycles. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 21 cycles in decimal64 and 20 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
+A remainder develops e_x - e_y + 1 quotient digits in vdf_div, where e_x and e_y are the exponents of the leading digits of x and y. This count is the number of digits of the integer part of the magnitude of x/y, or one more. When it is above 16 (decimal64) or 34 (decimal128), the remainder takes one more cycle in vdf_div for each further digit, up to 789 and 12,327 cycles at the largest exponent difference, so the divide figures hold for a remainder only up to that count. Conversions take the figure of their result format, conversions to packed decimal the figure of their source format, conversions to an integer the decimal128 figure whatever their format, and an illegal operation takes the decimal64 figure of the add pipe. A status read or write takes the figure of its format field. A decimal128 BID operation with two or three register sources adds one or two cycles and holds issue for those cycles too. An add can wait up to four cycles in the holding line for a round slot, and a divide result waits for a free one, at most 21 cycles in decimal64 and 20 in decimal128. The cycles in a pipe are measured from its ``i_valid`` to its ``o_valid``.
 
 An elementary operation books the multiplier cycles of its borrowed passes when it issues, and the round slot of its result 20 cycles before it asks for it, so neither its passes nor its result wait. A special argument, and exp of a decimal128 argument below 10^-20 in magnitude, ask too early for this and wait for a free round slot like a divide result. Under any traffic an elementary operation takes at most these cycles in vdf_elem.
 
@@ -723,6 +725,8 @@ An elementary operation books the multiplier cycles of its borrowed passes when 
 A binary64 conversion books the multiplier array in the fifth, sixth and seventh cycle after its issue and its round slot when it issues, so it never waits once issued. A multiply takes the array in the third cycle after its issue, and a decimal128 multiply also in the fourth. A stream of independent binary64 conversions issues one every three cycles, and a multiply, elementary operation or conversion at the head of the issue queue waits while one of the array cycles that it needs is booked.
 
 A multiply that reaches the head of the issue queue in the five cycles after an elementary operation issues can wait up to five cycles (a decimal64 multiply up to three) for the multiplier cycles booked for the passes, and a multiply or add can find the announced round slot taken and wait for another, as behind any other booking.
+
+The wait at issue is bounded by a proof on vdf_issue alone (``make formal``). An operation that is not flushed waits at most 94 cycles at the head of the issue queue, and at most 759 cycles from the cycle after its dispatch to its issue. The proof assumes that the operation at the head has its sources, a completion-buffer entry and, for a status operation, an empty completion buffer within 2 cycles, that the divider and the elementary unit make their last request within 66 cycles of issue, and that an elementary operation borrows at most 3 passes and asks for a booked round slot 20 cycles after booking it. A remainder with a long quotient can exceed the 66 cycles.
 
 Throughput
 ----------
