@@ -1115,8 +1115,8 @@ class vdf_tests;
     vdf_instr stream[$];
     int count = size > 0 ? size : 1200;
     int warmup = count / 6;
-    longint first;
-    longint last;
+    int steady = count - 1 - warmup;
+    longint span;
     real rate;
     calm();
     core.load_latency_min = 10;
@@ -1140,14 +1140,15 @@ class vdf_tests;
       core.push(load(reg_t'(8 + n % 8), stim.operand(FMT_D64_DPD), 1'b0));
     end
     core.drain();
-    first = stream[warmup].accept_cycle;
-    last  = stream[count-1].accept_cycle;
-    rate  = real'(count - 1 - warmup) / real'(last - first);
+    span = stream[count-1].accept_cycle - stream[warmup].accept_cycle;
+    rate = real'(steady) / real'(span);
     $display(
         "measure: %0s with one load per cycle, %0.3f operations per cycle over %0d operations (target 1)",
         what, rate, count - warmup);
-    if (rate >= 0.99) core.pass();
-    else core.fail($sformatf("%0s throughput %0.3f operations per cycle, target 1", what, rate));
+    if (span == longint'(steady)) core.pass();
+    else
+      core.fail($sformatf("%0s: %0d cycles from operation %0d to %0d, %0d at full rate", what,
+                          span, warmup, count - 1, steady));
   endtask
 
   task test_throughput();
