@@ -52,7 +52,7 @@ ASAP7_GROUPS := AO_RVT_%_nldm_211120.lib.gz INVBUF_RVT_%_nldm_220122.lib.gz OA_R
 SLOW_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_GROUPS)))
 FAST_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_GROUPS)))
 
-.PHONY: all lint elab test coverage formal formal-sim synth pnr gate model-check elem-model bin-search mutants clean
+.PHONY: all lint elab test coverage formal formal-sim synth budgets pnr gate model-check elem-model bin-search mutants clean
 
 all: lint elab test
 
@@ -131,7 +131,10 @@ mutants: $(BUILD)
 # the whole block is then timed on the joined netlists
 SYNTH_UNITS := vdf_issue vdf_unpack vdf_add vdf_hold vdf_mul vdf_div vdf_elem vdf_cvt vdf_bin vdf_round vdf_retire vdf_lsq
 SYNTH_NETLIST = $(BUILD)/synth/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-STA_ENV = VDF_LIBS_WC="$(SLOW_LIBS)" VDF_LIBS_BC="$(FAST_LIBS)" VDF_SDC=$(ROOT)/syn/constraint.sdc
+STA_ENV = VDF_LIBS_WC="$(SLOW_LIBS)" VDF_LIBS_BC="$(FAST_LIBS)" VDF_SDC=$(ROOT)/syn/constraint.sdc \
+  VDF_BUDGETS=$(ROOT)/syn/vdf_budgets.tcl
+# the parameter lists of black-box instances, which the timer cannot read; every unit is built with its defaults
+DROP_PARAMETERS = s/(\n\s*vdf_\w+) \#\((?:[^()]|\([^()]*\))*\)/$$1/g
 STA = $(STA_ENV) sta -no_init -exit $(ROOT)/syn/report_timing.tcl
 
 synth: | $(BUILD)
@@ -141,17 +144,30 @@ synth: | $(BUILD)
 	  $(STA) > $(BUILD)/synth/timing.rpt
 	python3 syn/summary.py $(BUILD)/synth $(SYNTH_UNITS)
 
-# the flow runs outside the jobserver, so each design holds exactly one job slot; the parameter lists
-# of the black-box instances in vdf_top are dropped because the timer cannot read them, and every unit
-# is built with its default parameters anyway
-synth-vdf_top: VDF_BLACKBOXES = $(SYNTH_UNITS)
-synth-%: | $(BUILD)
+# the flow runs outside the jobserver, so each design holds exactly one job slot
+synth-vdf_top synth-netlist-vdf_top: VDF_BLACKBOXES = $(SYNTH_UNITS)
+synth-%: synth-netlist-%
+	$(if $(VDF_BLACKBOXES),perl -0pi -e '$(DROP_PARAMETERS)' $(call SYNTH_NETLIST,$*), \
+	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
+
+synth-netlist-%: | $(BUILD)
 	mkdir -p $(BUILD)/synth/$*
 	cd $(BUILD)/synth/$* && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_BLACKBOXES="$(VDF_BLACKBOXES)" \
 	  VDF_GLUE=$(VDF_GLUE) WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
-	$(if $(VDF_BLACKBOXES),perl -0pi -e 's/(\n\s*vdf_\w+) #\((?:[^()]|\([^()]*\))*\)/$$1/g' $(call SYNTH_NETLIST,$*), \
-	  VDF_DESIGN=$* VDF_NETLIST=$(call SYNTH_NETLIST,$*) $(STA) > $(BUILD)/synth/$*/timing.rpt)
+
+# Every partition port gets the arrival times of its net in the joined netlists of all partitions, which the
+# glue steps join through the units that they split. make budgets writes them into syn/vdf_budgets.tcl, which
+# is committed, and must run again whenever the ports or the logic next to them change.
+SPLIT_UNITS := vdf_unpack vdf_mul vdf_retire vdf_elem
+BUDGET_PARENTS = $(BUILD)/glue/vdf_glue_parent.v $(foreach unit,$(SPLIT_UNITS),$(BUILD)/glue/$(unit)_glue_parent.v)
+budgets: $(addprefix synth-netlist-,$(PNR_PARTITIONS))
+	mkdir -p $(BUILD)/budgets
+	perl -0pe '$(DROP_PARAMETERS)' $(BUDGET_PARENTS) > $(BUILD)/budgets/parents.v
+	VDF_NETLIST="$(BUILD)/budgets/parents.v $(foreach part,$(PNR_PARTITIONS),$(call SYNTH_NETLIST,$(part)))" \
+	  VDF_PARTITIONS="$(PNR_PARTITIONS)" VDF_SPLIT_UNITS="$(SPLIT_UNITS)" VDF_BUDGETS=$(ROOT)/syn/vdf_budgets.tcl \
+	  $(STA_ENV) sta -no_init -exit $(ROOT)/syn/gen_budgets.tcl > $(BUILD)/budgets/budgets.log
+	tail -1 $(BUILD)/budgets/budgets.log
 
 # layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
 # the default partitions are the units, sub-modules and glues under 40,000 cells in make synth, and PNR_JOBS run at once
@@ -186,8 +202,9 @@ GLUE_PARTS_vdf_elem = vdf_elem_iter vdf_elem_prod vdf_elem_log vdf_elem_final
 GLUES := vdf_glue $(addsuffix _glue,vdf_unpack vdf_mul vdf_retire vdf_elem)
 
 $(addprefix pnr-,$(GLUES)): pnr-%: $(BUILD)/glue/%.v
-$(addprefix synth-,$(GLUES)): synth-%: $(BUILD)/glue/%.v
-$(addprefix pnr-,$(GLUES)) $(addprefix synth-,$(GLUES)): VDF_GLUE = $(BUILD)/glue/$(lastword $(subst -, ,$@)).v
+$(addprefix synth-netlist-,$(GLUES)): synth-netlist-%: $(BUILD)/glue/%.v
+$(addprefix pnr-,$(GLUES)) $(addprefix synth-,$(GLUES)) $(addprefix synth-netlist-,$(GLUES)): \
+  VDF_GLUE = $(BUILD)/glue/$(lastword $(subst -, ,$@)).v
 $(BUILD)/glue/%.v: GLUE_UNIT = $(if $(filter vdf_glue,$*),vdf_top,$(*:_glue=))
 $(BUILD)/glue/%.v: $(RTL) | $(BUILD)
 	mkdir -p $(@D)
@@ -195,6 +212,7 @@ $(BUILD)/glue/%.v: $(RTL) | $(BUILD)
 	  $(addprefix --blackboxed-module ,$(GLUE_PARTS_$(GLUE_UNIT))); hierarchy -check -top $(GLUE_UNIT); proc; flatten; \
 	  memory; bwmuxmap; splitnets -format ___; opt_clean; \
 	  submod -name $* $(GLUE_UNIT)/c:* $(foreach part,$(GLUE_PARTS_$(GLUE_UNIT)),$(GLUE_UNIT)/t:$(part) %d); \
+	  select -module $(GLUE_UNIT); write_verilog -noattr -selected $(@D)/$*_parent.v; select -clear; \
 	  hierarchy -top $*; write_verilog -noattr $@"
 
 pnr-vdf_top:

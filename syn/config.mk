@@ -6,6 +6,7 @@ export SYNTH_BLACKBOXES = $(VDF_BLACKBOXES)
 
 export VERILOG_FILES = $(addprefix $(VDF_ROOT)/,$(shell cat $(VDF_ROOT)/rtl/vdf_top.f))
 export SDC_FILE = $(VDF_ROOT)/syn/constraint.sdc
+export VDF_BUDGETS = $(VDF_ROOT)/syn/vdf_budgets.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -40,5 +41,3 @@ endif
 # The constant tables of vdf_elem are inferred as read-only memories, which map to logic.
 export SYNTH_MEMORY_MAX_BITS = 524288
 
-# hold repair after CTS may add buffers up to 60% of the instances
-export PRE_CTS_TCL = $(VDF_ROOT)/syn/cts_hold.tcl

@@ -23,6 +23,13 @@ if {[info exists ::env(VDF_ODB)]} {
     }
   }
   puts "unrouted nets $unrouted"
+
+  # insertion delay of the tree, which the port budgets assume
+  foreach corner {WC BC} {
+    if {[llength [all_registers]]} {
+      report_clock_latency -scenes $corner -digits 0
+    }
+  }
 } else {
   foreach netlist $::env(VDF_NETLIST) {
     read_verilog $netlist
@@ -31,20 +38,29 @@ if {[info exists ::env(VDF_ODB)]} {
   read_sdc $::env(VDF_SDC)
 }
 
-foreach corner {WC BC} {
-  set scene [sta::find_scene $corner]
-  foreach check {setup hold} path {max min} {
-    set worst [expr {[sta::worst_slack_scene $scene $path] * 1e12}]
-    set total [expr {[sta::total_negative_slack_scene_cmd $scene $path] * 1e12}]
-    puts [format "corner %s %s worst %.0f total %.0f" $corner $check $worst $total]
+# Before layout the clock carries the insertion delay assumed at the slow corner as ideal latency, and hold
+# is checked with the one assumed at the fast corner.
+proc report_slack {checks} {
+  foreach corner {WC BC} {
+    set scene [sta::find_scene $corner]
+    foreach check $checks {
+      set path [expr {$check eq "setup" ? "max" : "min"}]
+      set worst [expr {[sta::worst_slack_scene $scene $path] * 1e12}]
+      set total [expr {[sta::total_negative_slack_scene_cmd $scene $path] * 1e12}]
+      puts [format "corner %s %s worst %.0f total %.0f" $corner $check $worst $total]
+    }
   }
 }
 
+report_slack setup
 report_checks -path_delay max -scenes WC -digits 0
-report_checks -path_delay min -scenes BC -digits 0
-
-# worst path per endpoint, for the per-unit summary
 report_checks -path_delay max -scenes WC -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
   -format end -digits 0
+
+if {![info exists ::env(VDF_ODB)]} {
+  set_clock_latency $tree_latency_min [get_clocks core_clock]
+}
+report_slack hold
+report_checks -path_delay min -scenes BC -digits 0
 report_checks -path_delay min -scenes BC -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
   -format end -digits 0
