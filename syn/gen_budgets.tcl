@@ -16,6 +16,10 @@ foreach netlist $::env(VDF_NETLIST) {
 link_design vdf_top
 read_sdc $::env(VDF_SDC)
 
+# delay that layout adds to each side of a boundary path whatever its logic, in proportion to which the
+# slack is shared as well (ps)
+set side_share 200
+
 set partitions $::env(VDF_PARTITIONS)
 set split_units $::env(VDF_SPLIT_UNITS)
 set period [get_property [get_clocks core_clock] period]
@@ -39,7 +43,25 @@ foreach inst [get_cells *] {
   }
 }
 
-# driver and leaf loads of the flat net of a boundary pin, and whether every load of that net is a block output
+set partition_prefixes {}
+foreach inst $boundary {
+  if {[get_property $inst ref_name] in $partitions} {
+    lappend partition_prefixes "[get_full_name $inst]/"
+  }
+}
+
+proc partition_of {pin} {
+  set name [get_full_name $pin]
+  foreach prefix $::partition_prefixes {
+    if {[string first $prefix $name] == 0} {
+      return $prefix
+    }
+  }
+  return ""
+}
+
+# driver and loads of the flat net of a boundary pin, leaf pins and block outputs, and whether every load is a
+# block output
 proc net_driver {pin} {
   set driver ""
   set loads {}
@@ -52,9 +74,11 @@ proc net_driver {pin} {
     }
     if {[$other is_driver]} {
       set driver $other
-    } elseif {![$other is_top_level_port]} {
+    } else {
       lappend loads $other
-      set outputs_only 0
+      if {![$other is_top_level_port]} {
+        set outputs_only 0
+      }
     }
   }
   $iterator finish
@@ -121,10 +145,23 @@ foreach inst $boundary {
       lappend pins [list $cell [$pin port_name] [get_property $pin direction] - - -]
       continue
     }
-    set slack [get_property $driver slack_max]
+    # the worst slack of the paths that leave the driving partition through this net
+    set driver_name [get_full_name $driver]
+    if {![info exists net_slack($driver_name)]} {
+      set home [partition_of $driver]
+      set worst 1e30
+      foreach load $loads {
+        if {$home eq "" || [partition_of $load] ne $home} {
+          set worst [expr {min($worst, [get_property $load slack_max])}]
+        }
+      }
+      set net_slack($driver_name) $worst
+    }
+    set slack $net_slack($driver_name)
     # A net that only joins block ports keeps the delays of the interface. On any other net the slack of the
     # worst path through the driver is shared in proportion to the delay on each side, counted from the
-    # tree's latency.
+    # tree's latency, plus a fixed share for each side. The fixed share covers what layout adds to a side
+    # whatever its logic depth: the wire to the pin, the buffers of a wide fan-out and the tree's own skew.
     if {[$driver is_top_level_port]} {
       set kind port
       set budget $arrival
@@ -132,11 +169,13 @@ foreach inst $boundary {
       set kind output
       set budget [expr {$arrival + $slack}]
     } elseif {$slack >= $period} {
+      # no timed path leaves the partition through this net
       set kind net
-      set budget $arrival
+      set budget $period
     } else {
       set kind net
-      set budget [expr {$arrival + $slack * ($arrival - $tree_latency_max) / ($period - $slack)}]
+      set launch [expr {$arrival - $tree_latency_max + $side_share}]
+      set budget [expr {$arrival + $slack * $launch / ($period - $slack + 2 * $side_share)}]
     }
     lappend pins [list $cell [$pin port_name] [get_property $pin direction] $budget $driver $kind]
   }
