@@ -156,6 +156,16 @@ synth-netlist-%: | $(BUILD)
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk VDF_ROOT=$(ROOT) VDF_DESIGN=$* VDF_BLACKBOXES="$(VDF_BLACKBOXES)" \
 	  VDF_GLUE=$(VDF_GLUE) WORK_HOME=$(BUILD)/synth/$* NUM_CORES=1 $(call SYNTH_NETLIST,$*) > $(BUILD)/synth/$*/flow.log 2>&1
 
+
+# layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
+# the default partitions are the units, sub-modules and glues under 40,000 cells in make synth, and PNR_JOBS run at once
+PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_bin vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane \
+  vdf_unpack_glue vdf_mul_subtree vdf_mul_sum vdf_mul_glue vdf_regfile_slice vdf_retire_glue vdf_elem_iter vdf_elem_prod \
+  vdf_elem_log vdf_elem_final vdf_elem_glue vdf_glue
+PNR_JOBS ?= 2
+PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
+PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
+
 # Every partition port gets the arrival times of its net in the joined netlists of all partitions, which the
 # glue steps join through the units that they split. make budgets writes them into syn/vdf_budgets.tcl, which
 # is committed, and must run again whenever the ports or the logic next to them change.
@@ -168,15 +178,6 @@ budgets: $(addprefix synth-netlist-,$(PNR_PARTITIONS))
 	  VDF_PARTITIONS="$(PNR_PARTITIONS)" VDF_SPLIT_UNITS="$(SPLIT_UNITS)" VDF_BUDGETS=$(ROOT)/syn/vdf_budgets.tcl \
 	  $(STA_ENV) sta -no_init -exit $(ROOT)/syn/gen_budgets.tcl > $(BUILD)/budgets/budgets.log
 	tail -1 $(BUILD)/budgets/budgets.log
-
-# layout of each partition through detailed routing and the final report, with the config and SDC of make synth;
-# the default partitions are the units, sub-modules and glues under 40,000 cells in make synth, and PNR_JOBS run at once
-PNR_PARTITIONS ?= vdf_issue vdf_add vdf_hold vdf_cvt vdf_bin vdf_round vdf_lsq vdf_div vdf_unpack_convert vdf_unpack_lane \
-  vdf_unpack_glue vdf_mul_subtree vdf_mul_sum vdf_mul_glue vdf_regfile_slice vdf_retire_glue vdf_elem_iter vdf_elem_prod \
-  vdf_elem_log vdf_elem_final vdf_elem_glue vdf_glue
-PNR_JOBS ?= 2
-PNR_RESULTS = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base
-PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
 
 pnr: | $(BUILD)
 	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARTITIONS))
