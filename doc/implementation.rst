@@ -8,7 +8,7 @@ Synthesis
 
 ``make synth`` runs the flow's Yosys synthesis on each unit alone and on ``vdf_top`` with its units as black boxes, in parallel. Yosys is run with ``-noabc``, which leaves out the generic ABC pass inside its ``synth`` command. The flow's own ABC pass then maps the cells with its speed script, the 2,604 ps period and the slow (WC) libraries. ``syn/config.mk`` raises the flow's memory limit, because Yosys infers the constant tables of vdf_elem as read-only memories and maps them to logic.
 
-The netlists are timed with OpenSTA on the RVT libraries at the slow (WC) and fast (BC) corners, before placement, with an ideal clock and no wire load. Each port has input and output delays of 30% of the period (5% as minimum). The slack of a unit alone is therefore pessimistic for inputs that come from registers of a neighbouring unit. The joined netlists of the whole block are timed as well, and the slack of a unit's endpoints in them ("in vdf_top") is the figure that counts.
+The netlists are timed with OpenSTA on the RVT libraries at the slow (WC) and fast (BC) corners, before placement, with an ideal clock and no wire load. The ports of ``vdf_top`` have the input and output delays of the interface manual, 30% of the period (5% as minimum), ``i_rst_n`` included. The ports of a unit or partition have the budgets of *Port budgets* below. Before placement the clock carries the insertion delay that the budgets assume, 150 ps as ideal latency, and hold is checked with 60 ps. The slack of a unit alone is its slack against its budgets. The joined netlists of the whole block are timed with the ports of ``vdf_top`` only, and the slack of a unit's endpoints in them ("in vdf_top") is the slack of the assembled paths.
 
 Hierarchy
 ~~~~~~~~~
@@ -54,76 +54,97 @@ The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt,
      - Hold BC alone (ps)
    * - vdf_unpack_convert
      - 1
-     - 25,023
-     - 224
-     - 48
+     - 26,611
+     - 107
+     - 0
    * - vdf_unpack_lane
      - 3
-     - 8,695
-     -
-     -
+     - 8,768
+     - 31
+     - -28
    * - vdf_unpack_glue
      - 1
-     - 2,353
-     - 1,013
-     - 50
+     - 2,376
+     - 30
+     - -34
    * - vdf_mul_subtree
      - 3
-     - 18,613
-     - 490
-     - 122
+     - 17,444
+     - 311
+     - -2
    * - vdf_mul_sum
      - 1
-     - 25,222
-     - 1,160
-     - 37
+     - 28,836
+     - 102
+     - -1
    * - vdf_mul_glue
      - 1
-     - 26,032
-     - 193
-     - 37
+     - 35,979
+     - 86
+     - -16
    * - vdf_regfile_slice
      - 4
      - 13,587
-     - 754
-     - 64
+     - 251
+     - -6
    * - vdf_retire_glue
      - 1
      - 26,331
-     - 496
-     - 50
+     - 105
+     - -45
    * - vdf_elem_iter
      - 1
      - 31,794
-     - 476
-     - 59
+     - 266
+     - -9
    * - vdf_elem_prod
      - 1
      - 21,797
-     - 493
-     - 49
+     - 360
+     - -2
    * - vdf_elem_log
      - 1
      - 34,199
-     - 253
-     - 50
+     - 209
+     - -2
    * - vdf_elem_final
      - 1
-     - 5,009
-     - 144
-     - 53
+     - 5,015
+     - 626
+     - -12
    * - vdf_elem_glue
      - 1
-     - 9,715
-     - 530
-     - 47
+     - 9,743
+     - 102
+     - -15
    * - vdf_glue
      - 1
-     - 822
-     - 863
-     - 267
+     - 1,168
+     - 54
+     - -24
 
-vdf_unpack_convert and the five vdf_elem partitions were measured on commit eb29ae7, and vdf_retire_glue on commit d4a08e3. The binary64 conversions changed vdf_unpack_convert, vdf_unpack_lane, vdf_unpack_glue, vdf_mul_glue, vdf_elem_glue and vdf_glue, and these partitions have not been synthesized alone since, so their rows give the figures from before that change. Their layouts on this tree are given under *Vilaine-DFPU*, *Measured results*, *Layout*. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+The figures come from the netlists of ``make synth-<partition>`` on this RTL, timed against the port budgets of this tree with ``syn/report_timing.tcl``, as the last step of ``make synth-<partition>`` does. A negative hold figure before layout is a port path that the hold repair after CTS fixes. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
+
+Port budgets
+------------
+
+Every path between two partitions is timed in two layouts, so each boundary net gets one arrival time for setup and one for hold, which the driving partition must meet and the receiving partition may assume. ``syn/constraint.sdc`` gives a partition output the output delay ``T - A`` and a minimum of ``-H``, and a partition input the input delay ``A + 30 ps`` and a minimum of ``H - 10 ps``, where ``T`` is the period. All of them count from the clock edge at the partition's clock pin, without the tree's latency.
+
+A path that leaves the driving partition at its latest arrival ``A`` meets the period when the receiving partition meets its own check, because the receiving check starts from ``A`` plus the wire. A path through a glue partition crosses two boundaries and is split the same way at each. The split holds under two conditions that the block's own clock tree and wiring must meet: the tree delivers the clock to the clock pin of every partition within 10 ps of each other, and the wire between two partition pins adds at most 30 ps. Hold composes the same way, with the earliest arrival ``H``.
+
+``make budgets`` computes ``A`` and ``H`` from the synthesized netlists of every partition, joined through the parents that the glue steps write, and writes them into ``syn/vdf_budgets.tcl``. The table is committed and must be made again when a partition's ports or the logic next to them change. A partition port without an entry stops its timing and its layout. In the joined netlists every flop is given the assumed insertion delay of 150 ps as ideal latency, and every load behind a partition input that another partition drives is given the 30 ps of wire. The budget of a net is then taken at its driver:
+
+* a net driven by a block input keeps the input delay of the interface, and a net whose only loads are block outputs keeps their output delay;
+* on any other net, the slack ``s`` of the worst path that leaves the driving partition through the net is shared between the two sides in proportion to their delay, counted from the tree's latency, with 200 ps added to each side, so that ``A = a + s (a - 150 ps + 200 ps) / (T - s + 400 ps)`` for the driver's latest arrival ``a``;
+* the 200 ps stand for what layout adds to a side whatever its logic depth (the wire to the pin, the buffers of a wide fan-out and the tree's skew), so that a port driven straight from a flop gets a share of the slack;
+* a net whose loads reach no timed endpoint gets ``A = T``;
+* ``H`` is the driver's earliest arrival at the fast corner with 60 ps of latency;
+* a module laid out once for several instances takes the tightest value of each side over its instances;
+* a port on a constant net has no path and no delay, and is marked ``-``.
+
+Along every path the arrival times grow from one boundary to the next, so the budgets of a glue partition leave its own logic at least the delay it has in the joined netlists. ``make synth-<partition>`` times a partition against its budgets, and a negative slack there shows a budget that the netlist cannot meet.
+
+The flow writes the SDC out again after synthesis, and its writer drops ``-network_latency_included``. Before CTS the flow therefore times the ports as if the clock had no latency, which is pessimistic for inputs and optimistic for outputs by 150 ps. From CTS on every check uses the propagated clock, and the ideal latency no longer applies.
 
 Layout
 ------
@@ -138,66 +159,38 @@ A glue partition has many ports and few cells, and its port bits, at about 7 pin
 Hold repair
 ~~~~~~~~~~~
 
-``syn/cts_hold.tcl`` is loaded before CTS for each partition. It raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%.
-
-vdf_mul_glue needs the higher limit. It registers about 1,600 of its port bits with no logic in front, and their hold is checked against an ideal launch clock and a capture clock that runs through five buffer levels. Its repair adds 9,883 buffers, and under the flow's limit it stopped at 6,150 buffers with 142 ps of hold violation left.
-
-The partitions laid out before the limit was raised finished their repair under the flow's limit, because the flow stops with an error when the limit is reached. The raised limit therefore does not change their layouts. Those whose CTS logs were kept added at most 1,108 hold buffers.
+A partition input is checked for hold against the earliest arrival of its net in the joined netlists, which includes the 60 ps that the budgets assume for the launching partition's tree at the fast corner. A port that feeds a flop directly therefore needs hold buffers only for the amount by which the partition's own tree exceeds that figure. ``syn/cts_hold.tcl`` raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%, because vdf_mul_glue, with its large die and deep tree, needs more than 20%.
 
 Run times
 ~~~~~~~~~
 
-The run times below are the wall-clock times of ``make pnr`` for the layouts of the layout table (*Vilaine-DFPU*, *Measured results*, *Layout*). The layouts made for the binary64 conversions ran three or four at a time, each on 2 cores of one machine, and the times of vdf_bin and vdf_round were not recorded.
+The run times below are the wall-clock times of ``make pnr-<partition>`` for the layouts under the port budgets, with four or five layouts at a time on one machine of 8 cores and 23 GB, each with 2 or 3 cores. Detailed routing of vdf_lsq takes about 10 GB, of vdf_mul_glue 9 GB and of vdf_retire_glue 8 GB, and more of them at once than the memory holds are stopped by the machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Partition
      - Run time
-   * - vdf_add
+   * - vdf_issue
      - 36 minutes
-   * - vdf_round
-     - not recorded
-   * - vdf_bin
-     - not recorded
-   * - vdf_mul_glue
-     - 57 minutes, after a first run that the machine stopped at its memory limit in detailed routing
-   * - vdf_hold
-     - about 20 minutes
    * - vdf_cvt
+     - 8 minutes
+   * - vdf_mul_subtree
+     - 39 minutes
+   * - vdf_glue
+     - 9 minutes
+   * - vdf_hold
      - 9 minutes
    * - vdf_unpack_lane
-     - 15 minutes
-   * - vdf_glue
-     - 13 minutes
-   * - vdf_issue
-     - 37 minutes
-   * - vdf_div
-     - 89 minutes
-   * - vdf_unpack_glue
-     - 15 minutes
-   * - vdf_elem_final
-     - 25 minutes
-   * - vdf_regfile_slice
-     - 112 minutes
-   * - vdf_elem_glue
-     - 36 minutes
-   * - vdf_elem_log
-     - 2 hours 54 minutes
-   * - vdf_mul_subtree
-     - 64 minutes
-   * - vdf_elem_prod
-     - about 3 hours
+     - 14 minutes
    * - vdf_mul_sum
-     - about 2 hours 40 minutes
+     - 59 minutes
    * - vdf_unpack_convert
-     - 57 minutes
-   * - vdf_elem_iter
-     - 2 hours 6 minutes
-   * - vdf_retire_glue
-     - 2 hours 19 minutes
-   * - vdf_lsq
-     - about 3 hours
+     - 40 minutes
+   * - vdf_unpack_glue
+     - 10 minutes
+   * - vdf_elem_final
+     - 11 minutes
 
 Netlist checks
 --------------
@@ -217,9 +210,9 @@ In release 1.0, vdf_div and vdf_add gave different netlists from their layouts, 
 Source lookup paths
 -------------------
 
-The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest writer to ``o_cb_sb``. The SDC of ``make synth`` leaves such a path 40% of the period. In the joined netlists of ``make synth`` both paths run from registers of vdf_issue back into vdf_issue.
+The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest writer to ``o_cb_sb``. In the joined netlists both paths run from registers of vdf_issue back into vdf_issue, so the port budgets split one period between vdf_issue, the lookup and vdf_issue again. ``i_src_reg`` arrives at most 510 ps after the edge (540 ps with the wire), and the tightest bits of ``o_lsq_sb`` and ``o_cb_sb`` are required at 1,348 ps and 1,333 ps, which leaves the lookup about 800 ps.
 
-Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. In ``make synth-vdf_lsq`` this gives +473 ps, and in ``make synth-vdf_retire_glue`` +496 ps. The layouts on commit d4a08e3 meet setup at the slow corner with +62 ps in vdf_lsq and +38 ps in vdf_retire_glue. The layouts before the change missed it by 1 ps on these paths (vdf_lsq on commit 043c967 and vdf_retire_glue on commit e8deb3c), and the first layout of vdf_lsq, with tag compares on the path, by 8 ps on commit 010bf5f.
+Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. Against the budgets, ``make synth-vdf_lsq`` gives +212 ps and ``make synth-vdf_retire_glue`` +105 ps at the slow corner before layout.
 
 Generated tables
 ----------------

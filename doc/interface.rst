@@ -5,6 +5,8 @@ Vilaine-DFPU executes IEEE 754-2008 decimal64 and decimal128 arithmetic in the D
 
 The unit has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. Every signal is sampled at the rising edge.
 
+The block is timed at 384 MHz (2,604 ps) with every input, ``i_rst_n`` included, arriving at most 30% of the period after the rising edge and held at least 5% of the period after it, and with every output valid at most 70% of the period after the edge and read by logic with a delay of at least 5% of the period. The delays count from the clock edge at the block's clock pin, and the integrator must meet them at every port.
+
 Tags and order
 --------------
 
