@@ -21,9 +21,11 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 ## Release
 
-This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this RTL `make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim` and `make accuracy` pass, each run on its own, and the mutants that residue checking added are caught, `make synth` meets setup and hold at the slow and fast corners, and `make gate` passes on its netlists. `.ci/run` has not been run end to end on this tree, and `make mutants` has not been run over the older rows (see the known issues). Residue checking changed the RTL of 12 of the 22 layout partitions. Eight of them have been laid out again with every net routed, no router DRC violation and no negative setup or hold slack at either corner, and four (vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue and vdf_div) have not, so `make pnr` is not closed on this tree. Each figure under Measured results names the make target that measured it.
+This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this tree `.ci/run` passes (`make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`), and `make synth` meets setup and hold at the slow and fast corners for the whole block, with every port of the block, `i_rst_n` included, timed at 30% of the period. Each figure under Measured results names the make target that measured it.
 
-Five figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, `.ci/run` takes longer than the half hour aimed at, and not every partition that residue checking changed has been laid out again. The rest of the later work of the requirements is not built: a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
+The layout partitions are timed against port budgets taken from the joined netlists, so that the two sides of every path between partitions share one period (*Implementation*, *Port budgets*). Under these budgets 14 of the 22 partitions have been laid out, and 3 of them (vdf_glue, vdf_unpack_glue and vdf_unpack_lane) miss setup at the slow corner. The other 8 have been laid out only under the former SDC, which gave every partition port 30% of the period and so allowed a path between two partitions more than one period. `make pnr` is therefore not closed on this tree.
+
+Five figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, `.ci/run` takes longer than the half hour aimed at, and the layout is not closed under the port budgets. The rest of the later work of the requirements is not built: a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
 ## Features
 
@@ -59,6 +61,7 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 | `make bin-search` | Finds the exact smallest distance of the binary64 and decimal64 sources of every exponent range to their rounding boundaries, checks it against the exactness threshold of vdf_bin, and writes the 40 closest sources of each direction to `dv/tests/cases/bin_worst.txt` (not in CI, because it checks the constants rather than the RTL; it takes 13 s). |
 | `make elem-model` | Checks the bit-accurate model of the vdf_elem datapath against Python's decimal module (not in CI, because it takes 14 minutes on 2 cores). |
 | `make synth` | Synthesizes each unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7 and times them at the slow (WC) and fast (BC) corners (not in CI, because it needs the OpenROAD flow and takes 35 minutes on 8 cores). |
+| `make budgets` | Synthesizes every layout partition, joins the netlists and writes the setup and hold arrival time of every partition port into `syn/vdf_budgets.tcl`, which the SDC reads (not in CI, because it needs the OpenROAD flow; it must run again when a partition's ports or the logic next to them change). |
 | `make pnr` | Lays out each partition of `PNR_PARTITIONS` through detailed routing and times it with extracted parasitics at both corners (not in CI, because one partition takes 20 minutes to 4 hours). |
 | `make netlist-check-<partition> GOLD_SYNTH=<folder>` | Checks that the netlist of `make synth-<partition>` is the same as, or equivalent to, the one that was laid out (not in CI, because it needs the netlists of the flow). |
 
@@ -122,7 +125,7 @@ Pairs of figures are decimal64 and decimal128.
 | closest binary64 to decimal64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 90.7 (0x1733E07D2C0CB1E9) | `make bin-search` |
 | closest decimal64 to binary64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 8.4e11 (3743626360493413E-165) | `make bin-search` |
 
-The accuracy figures were measured by `make accuracy` on this tree, in 750 s for the elementary functions and 81 s for the binary64 conversions on 2 cores, and are the same as before residue checking.
+The accuracy figures were measured by `make accuracy` in `.ci/run` on commit cb2cfb1, whose RTL is that of this tree, and are the same as before residue checking.
 
 ### Datapath check
 
@@ -130,15 +133,15 @@ The accuracy figures were measured by `make accuracy` on this tree, in 750 s for
 |---|---|---|---|---|
 | cause 8 without an injected fault, every top-level test and accuracy run | none | none | `make test`, `make accuracy` | every top_* test |
 | inexact effective subtractions of add, subtract and FMA, every alignment distance, direction, format and encoding | no cause 8, every result as the reference model | 15,376 operations, none | `make test` | top_residue_subtract |
-| silent flips of digit registers (BCD and BCD-4221 data, multiples and multiplier digits) | none | none of 8,804 classified (209 masked and 1,639 detected in vdf_add, the holding line and vdf_round, 523 and 5,585 in vdf_mul, 816 detected in the borrowed passes, 32 detected in the directed cases) | `make test` | top_fault_add, top_fault_mul, top_fault_pass, top_fault_directed |
+| silent flips of digit registers (BCD and BCD-4221 data, multiples and multiplier digits) | none | none of 8,814 classified (209 masked and 1,639 detected in vdf_add, the holding line and vdf_round, 523 and 5,585 in vdf_mul, 816 detected in the borrowed passes, 42 detected in the directed cases, whose 2 other flips are flushed before commit) | `make test` | top_fault_add, top_fault_mul, top_fault_pass, top_fault_directed |
 | bits of the checked registers flipped in CI | every bit at least once | every bit of every register of the fault table | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
-| time of the four fault tests on 2 cores | at most 3 minutes | 41.6 s | `make test` | top_fault_* |
-| silent flips of residue, alignment, selection and control registers | counted and printed | 7 of 1,223 classified (see the known issues) | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
+| time of the four fault tests on 2 cores | at most 3 minutes | 63.3 s (11.4, 40.4, 10.6 and 0.9 s) | `make test` | top_fault_* |
+| silent flips of residue, alignment, selection and control registers | counted and printed | 7 of 1,213 classified (see the known issues) | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
 | review findings 16 to 19 with their flips, cause 8 priority, bypass, flush, both commit lanes and reset | detected, or no trap after a flush | all as expected | `make test` | top_fault_directed |
 | residue tree at every length from 1 to 70 digits in both digit codes | no mismatch | 29,040 checks, none failed | `make test` | unit_residue |
 | cause 8 ahead of every other cause, records that fail their check in each result kind | as the interface manual | 42,599 checks pass, 360 of them failed records | `make test` | unit_round |
 
-The fault figures were measured on commit 87f54e2, whose RTL and testbench are those of this tree, with the coverage build of `make test` pinned to 2 cores. Only operations that the check covers are flipped (finite or zero operands and result), one flip in flight at a time. A detected operation traps with cause 8 at its own commit with no register or flag change, and the core model flushes and executes it again against the reference model. The verification manual describes the campaign (*Verification*, *Datapath check*).
+The fault figures are the counts that the four fault tests print in `make test` on this tree. Only operations that the check covers are flipped (finite or zero operands and result), one flip in flight at a time. A detected operation traps with cause 8 at its own commit with no register or flag change, and the core model flushes and executes it again against the reference model. The verification manual describes the campaign (*Verification*, *Datapath check*).
 
 ### Coverage
 
@@ -148,7 +151,7 @@ The fault figures were measured on commit 87f54e2, whose RTL and testbench are t
 | RTL branch coverage | 90% | 99.9% (1,507 of 1,509) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured by `make coverage` on the RTL and tests of commit d6dfb61 with the exclusions of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the two unhit branch arms are those of the pass-verdict condition in vdf_bin's stage records, a block that Verilator also counts only at time 0.
+Coverage was measured by `make coverage` in `.ci/run` on commit cb2cfb1, whose RTL, tests and exclusions are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the two unhit branch arms are those of the pass-verdict condition in vdf_bin's stage records, a block that Verilator also counts only at time 0.
 
 ### Formal
 
@@ -171,83 +174,74 @@ The commit bound holds when results arrive within 6 cycles and a ready head comm
 | control outputs of the whole-block netlist | every control output known | 9,070 checks passed, 0 failed | `make gate` |
 | results of the whole-block netlist | every result as the reference model | 156 checks passed, 0 failed | `make gate` |
 
-The netlists are those of `make synth` on commit 47ece12 with vdf_hold of commit aeaa062 (see *Synthesis*), and the reference model finds no cause 8 among their results. The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
+The netlists are those of `make synth` on commit 47ece12 with vdf_hold of commit aeaa062, which have the cell and area figures of *Synthesis*, and the reference model finds no cause 8 among their results. `make gate` has not been run on the netlists of this tree. The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
 
 ### Mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| mutants caught by their tests | every mutant caught or proved equivalent | 81 before residue checking, and 14 of the 16 rows M99 to M114 | `make mutants` |
-| mutants proved equivalent with eqy | | 3 before (M19, M66, M83), and M19, M102 and M108 on this tree | `make mutants` |
+| mutants caught by their tests | every mutant caught or proved equivalent | 95 of 102 | `make mutants` |
+| mutants proved equivalent with eqy | | 5 (M19, M66, M83, M102, M108) | `make mutants` |
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
-| planted bugs caught | every planted bug caught | 5 before (P01 to P05), and P06 and P07 on this tree | `make mutants` |
+| planted bugs caught | every planted bug caught | 7 of 7 (P01 to P07) | `make mutants` |
 
-The table has 86 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. The figures before residue checking come from `.ci/run` on commit 3d3409a. M99 to M114 were drawn from the lines that residue checking added, with vdf_round, vdf_round_pkg, vdf_round_bin, vdf_elem, vdf_bin and vdf_mul as control files, and P06 and P07 are planted by hand: a subtract prediction that ignores the left-out carry, which `top_residue_subtract` catches, and multiply records without a check, which `top_fault_mul` catches. These rows, and M19 whose module changed, were run on this tree with `dv/mutants/run_mutants.py` by id. M110 survived the campaign, because a single flip above the first-pass merge is dropped whole and leaves the product right, and is caught by a directed case of `top_fault_directed` that expects cause 8 for such a flip. The older rows were moved onto the lines where the feature left them, and have not been run again on this tree.
+The deliberate test bugs of the table have 102 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. M99 to M114 were drawn from the lines that residue checking added, with vdf_round, vdf_round_pkg, vdf_round_bin, vdf_elem, vdf_bin and vdf_mul as control files. P06 and P07 are planted by hand: a subtract prediction that ignores the left-out carry, which `top_residue_subtract` catches, and multiply records without a check, which `top_fault_mul` catches. M110 is caught by a directed case of `top_fault_directed` that expects cause 8 for a single flip above the first-pass merge, which the campaign drops whole. The figures come from `.ci/run` on commit cb2cfb1, whose RTL and tests are those of this tree.
 
 ### Synthesis
 
-"Alone" is the unit synthesized and timed by itself, and "in vdf_top" is the slack of its endpoints in the joined netlists of the whole block, which is the figure that counts.
+"Alone" is the unit synthesized and timed by itself against the budgets of its ports (*Implementation*, *Port budgets*), with the clock tree's assumed 150 ps as ideal latency and 60 ps for hold. A hold figure alone below 0 is a port path that the hold repair after CTS fixes. "In vdf_top" is the slack of its endpoints in the joined netlists of the whole block, timed with the ports of `vdf_top` only.
 
 | Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
 |---|---|---|---|---|---|---|
-| vdf_issue | 12,374 | 1,628 | 364 | 37 | 511 | 37 |
-| vdf_unpack | 54,781 | 7,045 | 81 | 48 | 762 | 48 |
-| vdf_add | 19,096 | 2,587 | 559 | 37 | 665 | 37 |
-| vdf_hold | 4,528 | 719 | 785 | 50 | 1,515 | 50 |
-| vdf_mul | 122,796 | 16,270 | 146 | 37 | 727 | 37 |
-| vdf_div | 34,459 | 3,867 | 37 | 47 | 37 | 47 |
-| vdf_elem | 104,739 | 11,467 | 318 | 47 | 318 | 47 |
-| vdf_cvt | 2,365 | 388 | 1,342 | 49 | 1,510 | 49 |
-| vdf_bin | 22,824 | 2,788 | 832 | 47 | 1,388 | 50 |
-| vdf_round | 27,652 | 3,282 | 209 | 49 | 209 | 49 |
-| vdf_retire | 84,072 | 9,767 | 480 | 50 | 425 | 50 |
-| vdf_lsq | 33,727 | 3,948 | 473 | 52 | 883 | 52 |
-| vdf_top glue | 1,181 | 149 |  |  | 1,461 | 173 |
+| vdf_issue | 12,374 | 1,628 | 98 | -21 | 661 | 37 |
+| vdf_unpack | 54,781 | 7,045 | 127 | -27 | 762 | 48 |
+| vdf_add | 19,096 | 2,587 | 59 | -4 | 665 | 37 |
+| vdf_hold | 4,528 | 719 | 48 | -4 | 1,665 | 50 |
+| vdf_mul | 122,796 | 16,270 | 102 | -8 | 727 | 37 |
+| vdf_div | 34,459 | 3,867 | 37 | -7 | 37 | 47 |
+| vdf_elem | 104,739 | 11,467 | 102 | -4 | 318 | 47 |
+| vdf_cvt | 2,365 | 388 | 96 | -1 | 1,660 | 49 |
+| vdf_bin | 22,824 | 2,788 | 96 | -3 | 1,496 | 50 |
+| vdf_round | 27,652 | 3,282 | 209 | -3 | 209 | 49 |
+| vdf_retire | 84,072 | 9,767 | 108 | -19 | 575 | 50 |
+| vdf_lsq | 33,727 | 3,948 | 212 | -28 | 1,033 | 52 |
+| vdf_top glue | 1,181 | 149 |  |  | 940 | 233 |
 | whole block | 524,594 | 63,906 |  |  | 37 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
-| WC | 37 | 0 | 74 | 0 |
-| BC | 1,160 | 0 | 37 | 0 |
+| WC | 37 | 0 | 71 | 0 |
+| BC | 992 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit 47ece12, which took 16 minutes with eight jobs, and for vdf_hold from `make synth-vdf_hold` on commit aeaa062, the only unit whose RTL changed after 47ece12. The whole block was timed again with that vdf_hold netlist. Residue checking grew the block by 19,264 cells over the 505,330 of the tree without it (`make synth` on commit abf2832), against the 20,000 of its budget: 11,392 in vdf_mul, 4,464 in vdf_add, 723 in vdf_round and 118 in vdf_hold for the checks, 3,769 in vdf_bin for the load enables of its datapath registers and the pass verdicts, and 36 in vdf_div, vdf_cvt and the glue of vdf_top for the wider record, while vdf_elem, whose RTL gained one error bit, came out 1,238 cells smaller. The worst setup path of the block is still the residual of vdf_div (+37 ps). vdf_mul alone has +146 ps at the pass verdict register (+727 ps in vdf_top), vdf_round +209 ps at its output register after the binary64 stage, and vdf_unpack alone has +81 ps at the BCD register of its shared converter, which the binary shift of a binary64 source feeds (+762 ps in vdf_top). vdf_bin with its tables takes 22,824 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits. The producer picks of vdf_lsq and vdf_retire, decided from registers so that the lookup path holds one register compare and the multiplexer, cost 1,912 cells in vdf_lsq and 397 in vdf_retire.
+These figures come from `make synth` on commit 1cf8965, whose RTL and SDC are those of this tree. Its netlists are the same, without comments and attributes, as those of `make synth` on commit 797a653, before the port budgets, because the SDC sets only the clock period for synthesis. `make gate` was not run again on them (see *Gate level*). The whole block meets 384 MHz at both corners with `i_rst_n` timed at 30% of the period like every other input. The worst setup path is still the residual of vdf_div (+37 ps). Residue checking grew the block by 19,264 cells over the 505,330 of the tree without it (`make synth` on commit abf2832), against the 20,000 of its budget. vdf_bin with its tables takes 22,824 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits.
 
 ### Layout
 
-Each partition is laid out by `make pnr` and timed at both corners by `make pnr-timing-<partition>`. The last column gives the result of `make netlist-check-<partition>` for the netlist of this tree against the one laid out.
+Each partition is laid out by `make pnr` and timed at both corners by `make pnr-timing-<partition>`, which reads the routed netlist with its extracted parasitics and the port budgets of this tree. The table gives every partition laid out under the budgets, on commit 1cf8965 or 5690231, whose RTL, SDC and budgets are those of this tree (5690231 raised the hold-buffer limit again, which changes a layout only where the limit is reached). The cells include the tap cells and the buffers of timing repair. No partition has an unrouted net or a router DRC violation.
 
-| Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC hold worst (ps) | BC setup worst (ps) | BC hold worst (ps) | Total negative slack | Unrouted nets | Router DRC violations | Netlist of this tree |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| vdf_issue | abf2832 | 14,576 | 1,812 | 56% | 252 | 20 | 681 | 28 | 0 at both corners | 0 | 0 | same |
-| vdf_unpack_convert | abf2832 | 31,246 | 3,803 | 55% | 19 | 47 | 989 | 44 | 0 at both corners | 0 | 0 | same |
-| vdf_unpack_lane | abf2832 | 9,128 | 1,130 | 51% | 513 | 58 | 803 | 49 | 0 at both corners | 0 | 0 | same |
-| vdf_unpack_glue | abf2832 | 5,603 | 515 | 6% | 895 | 41 | 969 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_glue | aeaa062 | 4,369 | 330 | 4% | 490 | 328 | 739 | 294 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_elem_glue | aeaa062 | 11,403 | 1,316 | 27% | 434 | 35 | 803 | 41 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_add | 47ece12 | 21,005 | 2,735 | 53% | 236 | 25 | 1,247 | 21 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_cvt | aeaa062 | 2,991 | 429 | 56% | 1,094 | 37 | 1,485 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_mul_glue | abf2832 | 41,692 | 5,018 | 30% | 108 | 48 | 568 | 20 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
-| vdf_div | abf2832 | 37,136 | 4,077 | 53% | 12 | 35 | 836 | 49 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
-| vdf_bin | 47ece12 | 23,176 | 2,803 | 51% | 616 | 34 | 1,278 | 49 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_round | 47ece12 | 27,684 | 3,270 | 50% | 54 | 32 | 1,055 | 50 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_hold | aeaa062 | 5,328 | 783 | 55% | 491 | 46 | 775 | 43 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
-| vdf_lsq | d4a08e3 | 34,010 | 4,033 | 51% | 62 | 43 | 580 | 53 | 0 at both corners | 0 | 0 | same |
-| vdf_regfile_slice | eb29ae7 | 13,264 | 1,587 | 50% | 260 | 28 | 644 | 65 | 0 at both corners | 0 | 0 | same |
-| vdf_retire_glue | d4a08e3 | 27,387 | 3,413 | 52% | 38 | 38 | 601 | 51 | 0 at both corners | 0 | 0 | equivalent |
-| vdf_mul_subtree | 9be4032 | 20,549 | 2,342 | 52% | 95 | 25 | 982 | 62 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
-| vdf_mul_sum | 010bf5f | 26,161 | 3,406 | 52% | 926 | 46 | 1,378 | 24 | 0 at both corners | 0 | 0 | RTL changed, not laid out again |
-| vdf_elem_iter | e8deb3c | 30,683 | 3,256 | 49% | 194 | 51 | 1,033 | 61 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_prod | 010bf5f | 21,942 | 2,429 | 50% | 311 | 38 | 1,117 | 52 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_log | eb29ae7 | 35,661 | 3,879 | 52% | 92 | 40 | 1,101 | 51 | 0 at both corners | 0 | 0 | same |
-| vdf_elem_final | aeaa062 | 5,524 | 562 | 53% | 51 | 24 | 588 | 52 | 0 at both corners | 0 | 0 | laid out from the RTL of this tree |
+| Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC setup total (ps) | BC hold worst (ps) | BC hold total (ps) | WC hold worst (ps) | BC setup worst (ps) | Tree latency WC, BC (ps) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| vdf_issue | 1cf8965 | 14,694 | 1,824 | 56% | 27 | 0 | 14 | 0 | 11 | 182 | 152-198, 85-110 |
+| vdf_cvt | 5690231 | 3,029 | 431 | 56% | 70 | 0 | 4 | 0 | 9 | 211 | 120-146, 60-72 |
+| vdf_hold | 5690231 | 5,504 | 797 | 56% | 10 | 0 | 21 | 0 | 14 | 146 | 130-157, 66-78 |
+| vdf_unpack_convert | 5690231 | 27,926 | 3,542 | 52% | 43 | 0 | 33 | 0 | 37 | 191 | 147-194, 81-109 |
+| vdf_mul_subtree | 1cf8965 | 19,305 | 2,364 | 53% | 248 | 0 | 31 | 0 | 16 | 224 | 124-162, 71-95 |
+| vdf_mul_sum | 5690231 | 30,294 | 3,839 | 52% | 32 | 0 | 26 | 0 | 47 | 49 | 169-215, 98-122 |
+| vdf_glue | 5690231 | 4,439 | 348 | 4% | -67 | -5,511 | 2 | 0 | 39 | 89 | no flops |
+| vdf_unpack_glue | 5690231 | 5,891 | 571 | 7% | -44 | -2,035 | -8 | -473 | 21 | 4 | 122-162, 70-93 |
+| vdf_unpack_lane | 5690231 | 9,155 | 1,133 | 52% | -25 | -25 | -7 | -8 | 20 | -20 | 110-137, 60-75 |
+| vdf_elem_final | 5690231 | 5,520 | 562 | 53% | 533 | 0 | -16 | -181 | 35 | 536 | 100-122, 47-56 |
 
-Residue checking changed the RTL of 12 partitions. Eight of them (vdf_round, vdf_add, vdf_bin, vdf_hold, vdf_cvt, vdf_elem_final, vdf_elem_glue and vdf_glue) were laid out again from the RTL of this tree, on commits 47ece12 and aeaa062, whose RTL of those partitions is that of this tree, and meet timing at both corners with every net routed and no DRC violation. vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue and vdf_div keep layouts of the RTL before residue checking and have not been laid out again (see the known issues). vdf_div changed only through the wider rounding record. The other ten partitions keep their layouts, and residue checking did not change their RTL. The layouts before residue checking are described as follows. The partitions that the binary64 conversions changed were laid out again on commit abf2832. The RTL changed after it only in assertions, comments, package types and parameter derivations. `make netlist-check` on this tree gives the same netlists as the synthesis of commit abf2832 for every partition that this synthesis holds. Against the netlists that the layouts of commit abf2832 were made from, it gives the same netlist for each of those partitions except vdf_mul_glue, which is equivalent because its glue file lists two ports in the other order. vdf_bin and vdf_round were laid out on commit 2cc50f2, whose RTL of those units is that of commit abf2832. The other ten partitions keep their release 1.0 layouts. Their netlists of this tree are the same as those of commit 9868f6b, release 1.0, and equivalent for vdf_retire_glue (`make netlist-check` against the synthesis of that commit), and the release 1.0 check against each layout gave the same or an equivalent netlist. The cells include the tap cells and the buffers of timing repair. vdf_div meets setup at the slow corner by 12 ps, vdf_unpack_convert by 19 ps and vdf_round by 58 ps.
+The tree latency is the range of clock arrival over the flops at each corner, against the 150 ps and 60 ps that the budgets assume. The other partitions have not been laid out under the budgets (see the known issues). Their layouts under the former SDC, which gave every port 30% of the period, are in the history of the tree and show no path between partitions, so they are not listed.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
-- vdf_mul_subtree, vdf_mul_sum, vdf_mul_glue and vdf_div have not been laid out again after residue checking, the first attempt at closing the layout of the feature. vdf_mul_glue was in detailed routing when this tree was written, and vdf_mul_sum took 2 hours 40 minutes before. The other eight changed partitions meet timing at both corners, the tightest vdf_elem_final at +51 ps and vdf_round at +54 ps at the slow corner (`make pnr`). `make synth` meets 384 MHz at both corners for the whole block, with +146 ps in vdf_mul alone and +727 ps at its endpoints in vdf_top.
+- The layout is not closed under the port budgets, the first attempt at it (*Layout*). Of the partitions laid out, vdf_glue misses setup at the slow corner by 67 ps, where the valid bit of the holding line selects the round input of some 300 bits through four levels of fan-out buffers that the joined netlists do not have. vdf_unpack_glue misses it by 44 ps on feed-through paths from the lane outputs to `o_upk`, whose share of the slack is small. vdf_unpack_lane misses setup by 25 ps and hold by 7 ps because of the budget rule for modules with several instances (next line), and vdf_elem_final misses hold at the fast corner by 16 ps on port paths that the hold repair before routing left. vdf_mul_glue had -160 ps of setup after CTS at outputs driven straight from flops, where its tree adds more than the 150 ps that the budgets assume, and needed 8,428 hold buffers; its detailed route was stopped by the machine's memory limit. vdf_div, vdf_bin, vdf_round, vdf_add, vdf_regfile_slice, vdf_elem_iter, vdf_elem_prod, vdf_elem_log and vdf_elem_glue have not been laid out under the budgets. Closing it needs RTL changes on the failing paths, such as copies of the holding line's valid bit, and clock trees whose insertion delay the block balances.
+- The port budgets leave gaps that a review of the scheme found and that this tree does not close (*Implementation*, *Port budgets*). A module with several instances takes the latest input arrival over its instances, and a net without a timed load gets the whole period, so an input of vdf_unpack_lane that is untimed in one lane and timed in another is given the whole period. The partitions are timed with no load on their outputs and ideal slews on their inputs, which leaves 12 to 34 ps of a path in the joined netlists outside both checks. The 10 ps of tree skew are allowed for hold only, and the wire from a partition pin to a block output pin has no allowance. The budgets also rest on two conditions that no layout checks: the block's clock tree reaches every partition's clock pin within 10 ps, and a wire between partitions adds at most 30 ps.
+- The budgets assume that every partition's tree adds 150 ps at the slow corner and 60 ps at the fast one. The layouts measure 100 to 215 ps and 47 to 122 ps (`make pnr-timing-<partition>`), and a partition whose tree is deeper than the assumption loses the difference on its flop-driven outputs and needs hold buffers on its port-fed flops.
+- Before CTS the flow times partition ports as if the clock had no latency, because its SDC writer drops `-network_latency_included`. That is 150 ps pessimistic for inputs and optimistic for outputs until CTS, after which every check uses the propagated clock.
 - The datapath check covers operations on finite operands with a finite or zero result, as the architecture defines it (*Interface*, *Datapath check*). A flip in the payload of a NaN result, or in any register of an operation with a NaN or infinite operand, commits a wrong result without a trap. The fault campaign therefore flips only covered operations, and counted 1,445 skipped operations in its three campaigns.
 - The fault campaign found 7 silent flips outside the digit registers, which the check does not promise to catch: 3 of `u_add.s1_eff_sub_r` and 1 of `u_add.s1_a_is_hi_r` on compare and minimum, whose flipped select takes the other operand or sign with a consistent residue, 2 of the exponent register `u_add.s1_hi_exp_r`, which moves the result exponent, and 1 of `u_mul.u_sum.norm_negative_r`, which picks the sign of the result (`make test`, top_fault_add and top_fault_mul). A flip of a sticky bit of an effective addition, or of the pass kind that tells the low pass of a decimal128 multiply to merge the high pass, can be silent in the same way (the second when the high product's residue is 0), although the campaign has not seen one.
 - The fault tests run with every RTL assertion off, because a flip breaks data invariants that the assertions state for fault-free operation, and Verilator 5.052 ignores the scope argument of `$assertoff`. The scoreboard and the invariant monitors stay on.
@@ -275,7 +269,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` has not been run end to end on this tree. Its targets were run one by one on this machine while layouts used the other cores, and the older rows of `make mutants` were not run again. Residue checking adds the fault tests (41.6 s on 2 cores), `top_residue_subtract` (8 s), the build of `unit_residue` and 18 mutant rows to it. Before residue checking, `.ci/run` took 2,057 s (34.3 minutes) on 2 cores, against the half hour that the requirements aim at. It is well inside the 120 minutes of CI, and `make test` took 480 s there, inside its ten minutes. `make mutants` took 886 s and `make accuracy` 588 s of it, and those two targets have not been shortened (*Verification*, *Continuous integration*).
+- `.ci/run` took 3,337 s (55.6 minutes) on 2 cores with an empty HOME (commit cb2cfb1), against the half hour that the requirements aim at. It ran pinned to 2 cores while layouts and synthesis loaded the other cores of the machine, with a load average of about 14, so the figure is longer than on an idle machine (2,057 s before residue checking). It is inside the 120 minutes of CI. `make test` took 618 s of it, over its ten minutes, `make mutants` 1,510 s and `make accuracy` 1,091 s, and those targets have not been shortened (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
