@@ -23,7 +23,7 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this tree `.ci/run` passes (`make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`), and `make synth` meets setup and hold at the slow and fast corners for the whole block, with every port of the block, `i_rst_n` included, timed at 30% of the period. Each figure under Measured results names the make target that measured it.
 
-The layout partitions are timed against port budgets taken from the joined netlists, so that the two sides of every path between partitions share one period (*Implementation*, *Port budgets*). Under these budgets 14 of the 22 partitions have been laid out, and 3 of them (vdf_glue, vdf_unpack_glue and vdf_unpack_lane) miss setup at the slow corner. The other 8 have been laid out only under the former SDC, which gave every partition port 30% of the period and so allowed a path between two partitions more than one period. `make pnr` is therefore not closed on this tree.
+The layout partitions are timed against port budgets taken from the joined netlists, so that the two sides of every path between partitions share one period (*Implementation*, *Port budgets*). Under these budgets 10 of the 22 partitions have been laid out through detailed routing, and 4 of them miss timing (vdf_glue, vdf_unpack_glue and vdf_unpack_lane setup at the slow corner, vdf_elem_final hold at the fast corner). vdf_lsq, vdf_retire_glue and vdf_mul_glue reached detailed routing, and the other 9 have been laid out only under the former SDC, which gave every partition port 30% of the period and so allowed a path between two partitions more than one period. `make pnr` is therefore not closed on this tree.
 
 Five figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, `.ci/run` takes longer than the half hour aimed at, and the layout is not closed under the port budgets. The rest of the later work of the requirements is not built: a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
@@ -232,15 +232,16 @@ Each partition is laid out by `make pnr` and timed at both corners by `make pnr-
 | vdf_unpack_lane | 5690231 | 9,155 | 1,133 | 52% | -25 | -25 | -7 | -8 | 20 | -20 | 110-137, 60-75 |
 | vdf_elem_final | 5690231 | 5,520 | 562 | 53% | 533 | 0 | -16 | -181 | 35 | 536 | 100-122, 47-56 |
 
-The tree latency is the range of clock arrival over the flops at each corner, against the 150 ps and 60 ps that the budgets assume. The other partitions have not been laid out under the budgets (see the known issues). Their layouts under the former SDC, which gave every port 30% of the period, are in the history of the tree and show no path between partitions, so they are not listed.
+The tree latency is the range of clock arrival over the flops at each corner, against the 150 ps and 60 ps that the budgets assume. vdf_lsq and vdf_retire_glue reached detailed routing, and the other partitions have not been laid out under the budgets (see the known issues). Their layouts under the former SDC, which gave every port 30% of the period, are in the history of the tree and show no path between partitions, so they are not listed.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
-- The layout is not closed under the port budgets, the first attempt at it (*Layout*). Of the partitions laid out, vdf_glue misses setup at the slow corner by 67 ps, where the valid bit of the holding line selects the round input of some 300 bits through four levels of fan-out buffers that the joined netlists do not have. vdf_unpack_glue misses it by 44 ps on feed-through paths from the lane outputs to `o_upk`, whose share of the slack is small. vdf_unpack_lane misses setup by 25 ps and hold by 7 ps because of the budget rule for modules with several instances (next line), and vdf_elem_final misses hold at the fast corner by 16 ps on port paths that the hold repair before routing left. vdf_mul_glue had -160 ps of setup after CTS at outputs driven straight from flops, where its tree adds more than the 150 ps that the budgets assume, and needed 8,428 hold buffers; its detailed route was stopped by the machine's memory limit. vdf_div, vdf_bin, vdf_round, vdf_add, vdf_regfile_slice, vdf_elem_iter, vdf_elem_prod, vdf_elem_log and vdf_elem_glue have not been laid out under the budgets. Closing it needs RTL changes on the failing paths, such as copies of the holding line's valid bit, and clock trees whose insertion delay the block balances.
+- The layout is not closed under the port budgets, the first attempt at it (*Layout*). Of the partitions laid out, vdf_glue misses setup at the slow corner by 67 ps, where the valid bit of the holding line selects the round input of some 300 bits through four levels of fan-out buffers that the joined netlists do not have. vdf_unpack_glue misses it by 44 ps on feed-through paths from the lane outputs to `o_upk`, whose share of the slack is small. vdf_unpack_lane misses setup by 25 ps and hold by 7 ps because of the budget rule for modules with several instances (next line), and vdf_elem_final misses hold at the fast corner by 16 ps on port paths that the hold repair before routing left. vdf_mul_glue had -160 ps of setup after CTS at outputs driven straight from flops, where its tree adds more than the 150 ps that the budgets assume, and needed 8,428 hold buffers, and its detailed route was stopped by the machine's memory limit. vdf_lsq and vdf_retire_glue, whose source lookups the budgets tighten most, meet setup and hold after global routing (+53 and +31 ps, and +0.1 and +1.4 ps, in the flow's metrics), but their detailed routing did not finish. vdf_div, vdf_bin, vdf_round, vdf_add, vdf_regfile_slice, vdf_elem_iter, vdf_elem_prod, vdf_elem_log and vdf_elem_glue have not been laid out under the budgets. Closing it needs RTL changes on the failing paths, such as copies of the holding line's valid bit, and clock trees whose insertion delay the block balances.
 - The port budgets leave gaps that a review of the scheme found and that this tree does not close (*Implementation*, *Port budgets*). A module with several instances takes the latest input arrival over its instances, and a net without a timed load gets the whole period, so an input of vdf_unpack_lane that is untimed in one lane and timed in another is given the whole period. The partitions are timed with no load on their outputs and ideal slews on their inputs, which leaves 12 to 34 ps of a path in the joined netlists outside both checks. The 10 ps of tree skew are allowed for hold only, and the wire from a partition pin to a block output pin has no allowance. The budgets also rest on two conditions that no layout checks: the block's clock tree reaches every partition's clock pin within 10 ps, and a wire between partitions adds at most 30 ps.
 - The budgets assume that every partition's tree adds 150 ps at the slow corner and 60 ps at the fast one. The layouts measure 100 to 215 ps and 47 to 122 ps (`make pnr-timing-<partition>`), and a partition whose tree is deeper than the assumption loses the difference on its flop-driven outputs and needs hold buffers on its port-fed flops.
+- `make budgets` run again in a fresh build on this tree gave 11 of the 33,906 entries of `syn/vdf_budgets.tcl` differently (ports of vdf_elem_final, vdf_elem_glue, vdf_elem_log and vdf_unpack_glue), probably because the glue step does not always write the same file for the same RTL (*Implementation*, *Netlist checks*). The committed table is the one that the layouts of this tree used, and the cause has not been checked.
 - Before CTS the flow times partition ports as if the clock had no latency, because its SDC writer drops `-network_latency_included`. That is 150 ps pessimistic for inputs and optimistic for outputs until CTS, after which every check uses the propagated clock.
 - The datapath check covers operations on finite operands with a finite or zero result, as the architecture defines it (*Interface*, *Datapath check*). A flip in the payload of a NaN result, or in any register of an operation with a NaN or infinite operand, commits a wrong result without a trap. The fault campaign therefore flips only covered operations, and counted 1,445 skipped operations in its three campaigns.
 - The fault campaign found 7 silent flips outside the digit registers, which the check does not promise to catch: 3 of `u_add.s1_eff_sub_r` and 1 of `u_add.s1_a_is_hi_r` on compare and minimum, whose flipped select takes the other operand or sign with a consistent residue, 2 of the exponent register `u_add.s1_hi_exp_r`, which moves the result exponent, and 1 of `u_mul.u_sum.norm_negative_r`, which picks the sign of the result (`make test`, top_fault_add and top_fault_mul). A flip of a sticky bit of an effective addition, or of the pass kind that tells the low pass of a decimal128 multiply to merge the high pass, can be silent in the same way (the second when the high product's residue is 0), although the campaign has not seen one.
