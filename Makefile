@@ -171,10 +171,14 @@ PNR_LOG = $(BUILD)/pnr/$(1)/logs/asap7/$(1)/base/6_report.log
 # is committed, and must run again whenever the ports or the logic next to them change.
 SPLIT_UNITS := vdf_unpack vdf_mul vdf_retire vdf_elem
 BUDGET_PARENTS = $(BUILD)/glue/vdf_glue_parent.v $(foreach unit,$(SPLIT_UNITS),$(BUILD)/glue/$(unit)_glue_parent.v)
+ASAP7_LEFS := $(addprefix $(FLOW_HOME)/platforms/asap7/lef/,asap7_tech_1x_201209.lef asap7sc7p5t_28_R_1x_220121a.lef)
 budgets: $(addprefix synth-netlist-,$(PNR_PARTITIONS))
 	mkdir -p $(BUILD)/budgets
 	perl -0pe '$(DROP_PARAMETERS)' $(BUDGET_PARENTS) > $(BUILD)/budgets/parents.v
-	VDF_NETLIST="$(BUILD)/budgets/parents.v $(foreach part,$(PNR_PARTITIONS),$(call SYNTH_NETLIST,$(part)))" \
+	$(foreach part,$(PNR_PARTITIONS),VDF_LEFS="$(ASAP7_LEFS)" VDF_LIBS_WC="$(SLOW_LIBS)" VDF_DESIGN=$(part) \
+	  VDF_NETLIST=$(call SYNTH_NETLIST,$(part)) VDF_OUT=$(BUILD)/budgets/$(part).v \
+	  openroad -no_init -exit $(ROOT)/syn/buffer_ports.tcl > $(BUILD)/budgets/$(part).log &&) true
+	VDF_NETLIST="$(BUILD)/budgets/parents.v $(foreach part,$(PNR_PARTITIONS),$(BUILD)/budgets/$(part).v)" \
 	  VDF_PARTITIONS="$(PNR_PARTITIONS)" VDF_SPLIT_UNITS="$(SPLIT_UNITS)" VDF_BUDGETS=$(ROOT)/syn/vdf_budgets.tcl \
 	  $(STA_ENV) sta -no_init -exit $(ROOT)/syn/gen_budgets.tcl > $(BUILD)/budgets/budgets.log
 	tail -1 $(BUILD)/budgets/budgets.log
@@ -220,9 +224,11 @@ pnr-vdf_top:
 	@echo "pnr: vdf_top holds every unit, and its own logic is laid out as vdf_glue"
 	@false
 
-# the routed netlist with the extracted parasitics of the final report, at each corner
+# the routed netlist with the extracted parasitics and the SDC of the final report, whose port clocks CTS has moved,
+# at each corner
 pnr-timing-%:
-	VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef $(STA_ENV) \
+	$(STA_ENV) VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef \
+	  VDF_SDC=$(call PNR_RESULTS,$*)/6_final.sdc \
 	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
 
 # the netlist of make synth-<partition> must match that of GOLD_SYNTH, the synthesis folder of the commit laid out,

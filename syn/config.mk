@@ -41,5 +41,5 @@ endif
 # The constant tables of vdf_elem are inferred as read-only memories, which map to logic.
 export SYNTH_MEMORY_MAX_BITS = 524288
 
-# hold repair after CTS may add buffers up to 60% of the instances
-export PRE_CTS_TCL = $(VDF_ROOT)/syn/cts_hold.tcl
+# port clocks follow the tree of the partition
+export PRE_CTS_TCL = $(VDF_ROOT)/syn/cts_ports.tcl

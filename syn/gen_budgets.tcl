@@ -1,5 +1,5 @@
 # Writes the port budgets of every partition, and of every unit that is laid out as partitions, from the
-# joined netlists of make synth-<partition> under the SDC of vdf_top. A boundary net gets one arrival time for
+# joined netlists of make synth-<partition>, with the port buffers that the flow adds, under the SDC of vdf_top. A boundary net gets one arrival time for
 # setup and one for hold, which the SDC gives the driving side as its output delay and the receiving side as
 # its input delay, so that the two sides of every path between partitions share one period.
 suppress_msg 1111
@@ -16,8 +16,8 @@ foreach netlist $::env(VDF_NETLIST) {
 link_design vdf_top
 read_sdc $::env(VDF_SDC)
 
-# delay that layout adds to each side of a boundary path whatever its logic, in proportion to which the
-# slack is shared as well (ps)
+# delay that layout adds to each partition on a path whatever its logic, in proportion to which the slack is
+# shared as well (ps)
 set side_share 200
 
 set partitions $::env(VDF_PARTITIONS)
@@ -60,8 +60,8 @@ proc partition_of {pin} {
   return ""
 }
 
-# driver and loads of the flat net of a boundary pin, leaf pins and block outputs, and whether every load is a
-# block output
+# driver and loads of the flat net of a boundary pin, leaf pins and block outputs, and whether the net has
+# loads and every one is a block output
 proc net_driver {pin} {
   set driver ""
   set loads {}
@@ -82,11 +82,14 @@ proc net_driver {pin} {
     }
   }
   $iterator finish
+  if {![llength $loads]} {
+    set outputs_only 0
+  }
   return [list $driver $outputs_only $loads]
 }
 
-# the wire between partitions is given its allowance on every load behind a partition input that another
-# partition drives, so that the arrival times below include one wire per crossing
+# every load behind a partition input that another partition drives, with the arcs from its driver
+set crossings {}
 foreach inst $boundary {
   if {[get_property $inst ref_name] in $split_units} {
     continue
@@ -104,14 +107,21 @@ foreach inst $boundary {
       if {[string first $prefix [get_full_name $load]] == 0} {
         foreach edge [get_timing_edges -from $driver -to $load] {
           foreach arc [$edge timing_arcs] {
-            foreach scene [sta::scenes] {
-              sta::set_arc_delay $edge $arc $scene max [expr {$boundary_wire_max * 1e-12}]
-            }
+            lappend crossings $edge $arc
           }
         }
       }
     }
   }
+}
+
+proc set_crossing_delay {delay} {
+  foreach {edge arc} $::crossings {
+    foreach scene [sta::scenes] {
+      sta::set_arc_delay $edge $arc $scene max [expr {$delay * 1e-12}]
+    }
+  }
+  sta::find_timing_cmd 1
 }
 
 proc worst_arrival {driver min_max} {
@@ -122,12 +132,21 @@ proc worst_arrival {driver min_max} {
   return [expr {[$path arrival] * 1e12}]
 }
 
-# setup: latest arrival and worst slack of each driver, with the insertion delay that the SDC assumes at the
-# slow corner on every flop
-sta::find_timing_cmd 1
+# worst slack of the paths that leave the driving partition through a net
+proc leaving_slack {driver loads} {
+  set home [partition_of $driver]
+  set worst 1e30
+  foreach load $loads {
+    if {$home eq "" || [partition_of $load] ne $home} {
+      set worst [expr {min($worst, [get_property $load slack_max])}]
+    }
+  }
+  return $worst
+}
+
+# every boundary pin with its driver and loads
 set pins {}
 foreach inst $boundary {
-  set cell [get_property $inst ref_name]
   foreach pin [get_pins -of_objects $inst] {
     if {[$pin port_name] eq "i_clk"} {
       continue
@@ -135,58 +154,74 @@ foreach inst $boundary {
     if {[get_property $pin direction] ni {input output}} {
       error "[get_full_name $pin] is neither input nor output"
     }
-    lassign [net_driver $pin] driver outputs_only loads
-    set arrival ""
-    if {$driver ne ""} {
-      set arrival [worst_arrival $driver max]
-    }
-    if {$arrival eq ""} {
-      # a constant or undriven net has no path to budget
-      lappend pins [list $cell [$pin port_name] [get_property $pin direction] - - -]
-      continue
-    }
-    # the worst slack of the paths that leave the driving partition through this net
-    set driver_name [get_full_name $driver]
-    if {![info exists net_slack($driver_name)]} {
-      set home [partition_of $driver]
-      set worst 1e30
-      foreach load $loads {
-        if {$home eq "" || [partition_of $load] ne $home} {
-          set worst [expr {min($worst, [get_property $load slack_max])}]
-        }
-      }
-      set net_slack($driver_name) $worst
-    }
-    set slack $net_slack($driver_name)
-    # A net that only joins block ports keeps the delays of the interface. On any other net the slack of the
-    # worst path through the driver is shared in proportion to the delay on each side, counted from the
-    # tree's latency, plus a fixed share for each side. The fixed share covers what layout adds to a side
-    # whatever its logic depth: the wire to the pin, the buffers of a wide fan-out and the tree's own skew.
-    if {[$driver is_top_level_port]} {
-      set kind port
-      set budget $arrival
-    } elseif {$outputs_only} {
-      set kind output
-      set budget [expr {$arrival + $slack}]
-    } elseif {$slack >= $period} {
-      # no timed path leaves the partition through this net
-      set kind net
-      set budget $period
-    } else {
-      set kind net
-      set launch [expr {$arrival - $tree_latency_max + $side_share}]
-      set budget [expr {$arrival + $slack * $launch / ($period - $slack + 2 * $side_share)}]
-    }
-    lappend pins [list $cell [$pin port_name] [get_property $pin direction] $budget $driver $kind]
+    lappend pins [list [get_property $inst ref_name] [$pin port_name] [get_property $pin direction] \
+      {*}[net_driver $pin]]
   }
 }
 
-# hold: earliest arrival of each driver with the insertion delay assumed at the fast corner
+# Setup is timed twice with the insertion delay that the SDC assumes at the slow corner on every flop. The
+# first run adds the fixed share to each crossing as well, which weighs every partition that a path passes.
+proc time_drivers {key} {
+  foreach entry $::pins {
+    lassign $entry cell port direction driver outputs_only loads
+    if {$driver eq ""} {
+      continue
+    }
+    set name [get_full_name $driver]
+    if {![info exists ::timing($key,$name)]} {
+      set arrival [worst_arrival $driver max]
+      if {$arrival ne ""} {
+        set ::timing($key,$name) [list $arrival [leaving_slack $driver $loads]]
+      } else {
+        set ::timing($key,$name) {}
+      }
+    }
+  }
+}
+set_crossing_delay [expr {$boundary_wire_max + $boundary_skew + $side_share}]
+time_drivers weighted
+set_crossing_delay [expr {$boundary_wire_max + $boundary_skew}]
+time_drivers real
+
+# A net that only joins block ports keeps the delays of the interface, and one that feeds only block outputs
+# leaves them the wire. On any other net the slack of the worst path through the driver is shared among the
+# partitions of that path, in proportion to each one's delay, counted from the tree's latency, plus the fixed
+# share. The fixed share covers what layout adds to a partition whatever its logic depth: the wire across
+# it, the buffers of a wide fan-out and the tree's own skew.
+set budgets {}
+foreach entry $pins {
+  lassign $entry cell port direction driver outputs_only loads
+  set real {}
+  if {$driver ne ""} {
+    set real $timing(real,[get_full_name $driver])
+  }
+  if {$real eq ""} {
+    # a constant or undriven net has no path to budget
+    lappend budgets [list $cell $port $direction - "" const]
+    continue
+  }
+  lassign $real arrival slack
+  lassign $timing(weighted,[get_full_name $driver]) weighted_arrival weighted_slack
+  if {[$driver is_top_level_port]} {
+    lappend budgets [list $cell $port $direction $arrival $driver port]
+  } elseif {$outputs_only} {
+    lappend budgets [list $cell $port $direction [expr {$arrival + $slack - $boundary_wire_max}] $driver output]
+  } elseif {$slack >= $period} {
+    # no timed path leaves the partition through this net
+    lappend budgets [list $cell $port $direction - "" free]
+  } else {
+    set before [expr {$weighted_arrival - $tree_latency_max + $side_share}]
+    set total [expr {$period - $weighted_slack + $side_share}]
+    lappend budgets [list $cell $port $direction [expr {$arrival + $slack * $before / $total}] $driver net]
+  }
+}
+
+# hold: earliest arrival of each driver with the insertion delay assumed at the fast corner, and no wire
 set_clock_latency $tree_latency_min [get_clocks core_clock]
 sta::find_timing_cmd 1
 array set setup_budget {}
 array set hold_budget {}
-foreach entry $pins {
+foreach entry $budgets {
   lassign $entry cell port direction budget driver kind
   set key [list $cell $port]
   if {$budget eq "-"} {
@@ -196,15 +231,17 @@ foreach entry $pins {
     }
     continue
   }
-  set hold [worst_arrival $driver min]
-  if {$hold eq ""} {
-    set hold 0
-  }
   if {$kind eq "output"} {
     set hold [expr {-$block_output_min}]
+  } else {
+    set hold [worst_arrival $driver min]
+    if {$hold eq ""} {
+      set hold 0
+    }
   }
 
-  # a module laid out once for several instances takes the tightest budget of each side
+  # A module laid out once for several instances takes the tightest budget of each side. An instance whose
+  # net is constant or untimed sets no bound.
   if {![info exists setup_budget($key)] || $setup_budget($key) eq "-"} {
     set setup_budget($key) $budget
     set hold_budget($key) $hold

@@ -13,6 +13,13 @@ if {[info exists ::env(VDF_ODB)]} {
   read_db $::env(VDF_ODB)
   read_sdc $::env(VDF_SDC)
   set_propagated_clock [all_clocks]
+  set sdc [open $::env(VDF_SDC)]
+  foreach line [split [read $sdc] "\n"] {
+    if {[string match "set_clock_latency -source*port_*" $line]} {
+      puts $line
+    }
+  }
+  close $sdc
   read_spef $::env(VDF_SPEF)
 
   set unrouted 0
