@@ -3,6 +3,7 @@
 # difference at each corner, before the flow repairs setup and hold. A port clock's early latency times the
 # hold of its inputs and the setup of its outputs, and the late one the other two checks.
 rename repair_timing_helper flow_repair_timing_helper
+set vdf_constraints [file join [file dirname [file normalize [info script]]] constraint.sdc]
 
 proc tree_midpoint {scene} {
   sta::redirect_string_begin
@@ -16,12 +17,12 @@ proc tree_midpoint {scene} {
 
 proc repair_timing_helper {args} {
   # the latencies that the SDC assumes, which its written copies no longer carry as variables
-  set sdc [open $::env(SDC_FILE)]
+  set sdc [open $::vdf_constraints]
   set text [read $sdc]
   close $sdc
   foreach name {tree_latency_max tree_latency_min} {
     if {![regexp -line "^set $name (\\S+)$" $text -> latency($name)]} {
-      error "no $name in $::env(SDC_FILE)"
+      error "no $name in $::vdf_constraints"
     }
   }
 
