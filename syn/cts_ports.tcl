@@ -3,7 +3,7 @@
 # difference at each corner, before the flow repairs setup and hold. A port clock's early latency times the
 # hold of its inputs and the setup of its outputs, and the late one the other two checks.
 rename repair_timing_helper flow_repair_timing_helper
-set vdf_constraints [file join [file dirname [file normalize [info script]]] constraint.sdc]
+set ::vdf_constraints [file join [file dirname [file normalize [info script]]] constraint.sdc]
 
 proc tree_midpoint {scene} {
   sta::redirect_string_begin
