@@ -228,8 +228,38 @@ pnr-vdf_top:
 # at each corner
 pnr-timing-%:
 	$(STA_ENV) VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef \
-	  VDF_SDC=$(call PNR_RESULTS,$*)/6_final.sdc \
+	  VDF_SDC=$(call PNR_RESULTS,$*)/6_1_fill.sdc \
 	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
+
+# vdf_top joined from the routed partitions with their extracted parasitics, timed once per corner, so that
+# every path between partitions is checked against the port budgets after layout. A partition is routed once
+# the timing.rpt of its layout exists in one of PNR_DIRS, searched in order. Partitions left out of
+# BLOCK_PARTITIONS are linked from the netlists of make budgets in BLOCK_SYNTH, without parasitics, which is
+# meant for testing the run only.
+PNR_DIRS ?= $(BUILD)/pnr
+BLOCK_PARTITIONS ?= $(PNR_PARTITIONS)
+BLOCK_SYNTH ?= $(BUILD)/budgets
+BLOCK_PNR = $(patsubst %/timing.rpt,%,$(firstword $(wildcard $(addsuffix /$(1)/timing.rpt,$(PNR_DIRS)))))
+BLOCK_FINAL = $(call BLOCK_PNR,$(1))/results/asap7/$(1)/base/6_final
+BLOCK_MISSING = $(foreach part,$(BLOCK_PARTITIONS),$(if $(call BLOCK_PNR,$(part)),,$(part)))
+BLOCK_NETLISTS = $(foreach part,$(PNR_PARTITIONS),$(if $(filter $(part),$(BLOCK_PARTITIONS)),$(call BLOCK_FINAL,$(part)).v,\
+  $(BLOCK_SYNTH)/$(part).v))
+BLOCK_SPEFS = $(foreach part,$(BLOCK_PARTITIONS),$(part) $(call BLOCK_FINAL,$(part)).spef)
+
+# OpenSTA keeps the parasitics of a partition on the net one level above it, so the partitions under the split
+# units are moved up into vdf_top (u_unpack.u_convert), where the delay calculator looks for them.
+.PHONY: pnr-timing-block
+pnr-timing-block: $(addprefix $(BUILD)/glue/,$(addsuffix .v,$(GLUES)))
+	$(if $(BLOCK_MISSING),@echo "pnr-timing-block: no routed layout of $(BLOCK_MISSING) in $(PNR_DIRS)"; exit 1)
+	mkdir -p $(BUILD)/block
+	perl -0pe '$(DROP_PARAMETERS)' $(BUDGET_PARENTS) > $(BUILD)/block/parents.v
+	yosys -q -l $(BUILD)/block/flatten.log -p "read_verilog $(BUILD)/block/parents.v; hierarchy -top vdf_top; flatten; \
+	  opt_clean -purge; rename -hide w:*; rename -enumerate -pattern net_% w:*; write_verilog -noattr $(BUILD)/block/vdf_top.v"
+	for corner in WC BC; do \
+	  VDF_CORNER=$$corner VDF_NETLIST="$(BUILD)/block/vdf_top.v $(BLOCK_NETLISTS)" VDF_SPEFS="$(BLOCK_SPEFS)" \
+	  VDF_PARTITIONS="$(PNR_PARTITIONS)" VDF_STITCH=$(BUILD)/block/stitch.spef $(STA_ENV) \
+	  sta -no_init -exit $(ROOT)/syn/block_timing.tcl > $(BUILD)/block/timing_$$corner.rpt || exit 1; \
+	  grep '^block ' $(BUILD)/block/timing_$$corner.rpt; done
 
 # the netlist of make synth-<partition> must match that of GOLD_SYNTH, the synthesis folder of the commit laid out,
 # once comments, attributes and blank lines are dropped, or else be proved equivalent with the flops matched by name;
