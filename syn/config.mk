@@ -43,3 +43,7 @@ export SYNTH_MEMORY_MAX_BITS = 524288
 
 # port clocks follow the tree of the partition
 export PRE_CTS_TCL = $(VDF_ROOT)/syn/cts_ports.tcl
+
+# timing repair before routing overfixes by this much, which routing takes back (ps)
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
