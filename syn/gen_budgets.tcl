@@ -216,9 +216,28 @@ foreach entry $pins {
   }
 }
 
-# hold: earliest arrival of each driver with the insertion delay assumed at the fast corner, and no wire
+# Hold takes the earliest arrival of each driver with the insertion delay assumed at the fast corner and no
+# wire. The hold slack of the paths that leave the partition, less the skew, is split evenly between the two
+# sides.
 set_clock_latency $tree_latency_min [get_clocks core_clock]
 sta::find_timing_cmd 1
+foreach entry $pins {
+  lassign $entry cell port direction driver outputs_only loads
+  if {$driver eq ""} {
+    continue
+  }
+  set name [get_full_name $driver]
+  if {![info exists hold_share($name)]} {
+    set home [partition_of $driver]
+    set worst 1e30
+    foreach load $loads {
+      if {$home eq "" || [partition_of $load] ne $home} {
+        set worst [expr {min($worst, [get_property $load slack_min])}]
+      }
+    }
+    set hold_share($name) [expr {$worst >= $period ? 0 : max(0, ($worst - $boundary_skew) / 2)}]
+  }
+}
 array set setup_budget {}
 array set hold_budget {}
 foreach entry $budgets {
@@ -237,6 +256,9 @@ foreach entry $budgets {
     set hold [worst_arrival $driver min]
     if {$hold eq ""} {
       set hold 0
+    }
+    if {$kind eq "net"} {
+      set hold [expr {$hold + $hold_share([get_full_name $driver])}]
     }
   }
 

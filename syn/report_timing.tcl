@@ -16,7 +16,7 @@ if {[info exists ::env(VDF_ODB)]} {
   set sdc [open $::env(VDF_SDC)]
   foreach line [split [read $sdc] "\n"] {
     if {[string match "set_clock_latency -source*port_*" $line]} {
-      puts $line
+      puts "after CTS: $line"
     }
   }
   close $sdc
@@ -30,6 +30,11 @@ if {[info exists ::env(VDF_ODB)]} {
     }
   }
   puts "unrouted nets $unrouted"
+
+  # The flow moved the port clocks after CTS. Sign-off moves them again to the routed tree with its
+  # parasitics, as the block's tree would balance it.
+  source [file join [file dirname [file normalize [info script]]] port_clocks.tcl]
+  move_port_clocks
 
   # insertion delay of the tree, which the port budgets assume
   foreach corner {WC BC} {
