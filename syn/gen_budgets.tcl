@@ -217,8 +217,8 @@ foreach entry $pins {
 }
 
 # Hold takes the earliest arrival of each driver with the insertion delay assumed at the fast corner and no
-# wire. The hold slack of the paths that leave the partition, less the skew, is split evenly between the two
-# sides.
+# wire. It is moved earlier by half the hold slack, less the skew, of the paths that leave the partition, so
+# that the driving side keeps one half of that margin and the receiving side the other.
 set_clock_latency $tree_latency_min [get_clocks core_clock]
 sta::find_timing_cmd 1
 foreach entry $pins {
@@ -258,7 +258,7 @@ foreach entry $budgets {
       set hold 0
     }
     if {$kind eq "net"} {
-      set hold [expr {$hold + $hold_share([get_full_name $driver])}]
+      set hold [expr {$hold - $hold_share([get_full_name $driver])}]
     }
   }
 
