@@ -61,10 +61,14 @@ module vdf_hold
   end
 
   // zero hold bypass
+  // The record is zero while o_valid is low, so the round merge in vdf_top needs no select for it, which
+  // would fan the late bypass condition out to every record bit a second time.
   assign o_valid = (i_valid && i_hold == HOLD_W'(0)) || slot_valid_r[0];
-  assign o_rnd   = (i_valid && i_hold == HOLD_W'(0)) ? i_rnd : slot_rnd_r[0];
+  assign o_rnd   = (i_valid && i_hold == HOLD_W'(0)) ? i_rnd : (slot_valid_r[0] ? slot_rnd_r[0] : '0);
 
 `ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_rnd == '0);
+
   for (genvar k = 0; k < HOLD_MAX; k++) begin : g_tag_copy
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         slot_valid_r[k] |-> slot_tag_r[k] == slot_rnd_r[k].tag);

@@ -341,12 +341,10 @@ module vdf_top
       .o_rnd        (bin_out)
   );
 
-  // round record merge
+  // round record merge, where vdf_hold zeroes its own record while it is not valid
   assign rnd_valid = hold_out_valid || mul_out_valid || div_out_valid || elem_out_valid ||
                      cvt_out_valid || bin_out_valid;
-  assign rnd_in = ({$bits(
-      rnd_t
-  ) {hold_out_valid}} & hold_out) | ({$bits(
+  assign rnd_in = hold_out | ({$bits(
       rnd_t
   ) {mul_out_valid}} & mul_out) | ({$bits(
       rnd_t
