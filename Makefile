@@ -224,11 +224,10 @@ pnr-vdf_top:
 	@echo "pnr: vdf_top holds every unit, and its own logic is laid out as vdf_glue"
 	@false
 
-# the routed netlist with the extracted parasitics and the SDC of the final report, whose port clocks CTS has moved,
-# at each corner
+# the routed netlist with the extracted parasitics, at each corner, against the SDC and budgets of this tree
 pnr-timing-%:
 	$(STA_ENV) VDF_ODB=$(call PNR_RESULTS,$*)/6_final.odb VDF_SPEF=$(call PNR_RESULTS,$*)/6_final.spef \
-	  VDF_SDC=$(call PNR_RESULTS,$*)/6_1_fill.sdc \
+	  VDF_FLOW_SDC=$(call PNR_RESULTS,$*)/6_1_fill.sdc \
 	  openroad -no_init -exit $(ROOT)/syn/report_timing.tcl > $(BUILD)/pnr/$*/timing.rpt
 
 # vdf_top joined from the routed partitions with their extracted parasitics, timed once per corner, so that

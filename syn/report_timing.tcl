@@ -13,7 +13,7 @@ if {[info exists ::env(VDF_ODB)]} {
   read_db $::env(VDF_ODB)
   read_sdc $::env(VDF_SDC)
   set_propagated_clock [all_clocks]
-  set sdc [open $::env(VDF_SDC)]
+  set sdc [open $::env(VDF_FLOW_SDC)]
   foreach line [split [read $sdc] "\n"] {
     if {[string match "set_clock_latency -source*port_*" $line]} {
       puts "after CTS: $line"
@@ -31,7 +31,7 @@ if {[info exists ::env(VDF_ODB)]} {
   }
   puts "unrouted nets $unrouted"
 
-  # The flow moved the port clocks after CTS. Sign-off moves them again to the routed tree with its
+  # The flow moved the port clocks after CTS. Sign-off moves them again, to the routed tree with its
   # parasitics, as the block's tree would balance it.
   source [file join [file dirname [file normalize [info script]]] port_clocks.tcl]
   move_port_clocks
