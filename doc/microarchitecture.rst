@@ -378,7 +378,7 @@ The high operand moves up until its leading digit is at the top of a window of p
      -
      -
 
-The holding line ``vdf_hold`` has ``HOLD_MAX`` slots. A record with hold d of 1 or more enters slot d-1 and moves down one slot per cycle, leaving from slot 0 exactly d cycles after it arrived. A hold of zero is a combinational path from the vdf_add output register into the first stage of vdf_round. Issue books distinct exit cycles, so an arrival never meets a waiting record, and assertions check it. A flush removes younger records as they are loaded into any stage of vdf_add or any slot. A record on the output of either unit in the flush cycle is removed by the next stage.
+The holding line ``vdf_hold`` has ``HOLD_MAX`` slots. A record with hold d of 1 or more enters slot d-1 and moves down one slot per cycle, leaving from slot 0 exactly d cycles after it arrived. A hold of zero is a combinational path from the vdf_add output register into the first stage of vdf_round. Issue books distinct exit cycles, so an arrival never meets a waiting record, and assertions check it. The record that leaves vdf_hold is all zeros while its valid is low, so the round merge in vdf_top ORs it in without a select, and the late bypass condition drives the record bits only once. A flush removes younger records as they are loaded into any stage of vdf_add or any slot. A record on the output of either unit in the flush cycle is removed by the next stage.
 
 vdf_mul
 -------
