@@ -240,7 +240,7 @@ BLOCK_PARTITIONS ?= $(PNR_PARTITIONS)
 BLOCK_SYNTH ?= $(BUILD)/budgets
 BLOCK_PNR = $(patsubst %/timing.rpt,%,$(firstword $(wildcard $(addsuffix /$(1)/timing.rpt,$(PNR_DIRS)))))
 BLOCK_FINAL = $(call BLOCK_PNR,$(1))/results/asap7/$(1)/base/6_final
-BLOCK_MISSING = $(foreach part,$(BLOCK_PARTITIONS),$(if $(call BLOCK_PNR,$(part)),,$(part)))
+BLOCK_MISSING = $(strip $(foreach part,$(BLOCK_PARTITIONS),$(if $(call BLOCK_PNR,$(part)),,$(part))))
 BLOCK_NETLISTS = $(foreach part,$(PNR_PARTITIONS),$(if $(filter $(part),$(BLOCK_PARTITIONS)),$(call BLOCK_FINAL,$(part)).v,\
   $(BLOCK_SYNTH)/$(part).v))
 BLOCK_SPEFS = $(foreach part,$(BLOCK_PARTITIONS),$(part) $(call BLOCK_FINAL,$(part)).spef)
@@ -258,7 +258,7 @@ pnr-timing-block: $(addprefix $(BUILD)/glue/,$(addsuffix .v,$(GLUES)))
 	  VDF_CORNER=$$corner VDF_NETLIST="$(BUILD)/block/vdf_top.v $(BLOCK_NETLISTS)" VDF_SPEFS="$(BLOCK_SPEFS)" \
 	  VDF_PARTITIONS="$(PNR_PARTITIONS)" VDF_STITCH=$(BUILD)/block/stitch.spef $(STA_ENV) \
 	  sta -no_init -exit $(ROOT)/syn/block_timing.tcl > $(BUILD)/block/timing_$$corner.rpt || exit 1; \
-	  grep '^block ' $(BUILD)/block/timing_$$corner.rpt; done
+	  grep '^summary ' $(BUILD)/block/timing_$$corner.rpt; done
 
 # the netlist of make synth-<partition> must match that of GOLD_SYNTH, the synthesis folder of the commit laid out,
 # once comments, attributes and blank lines are dropped, or else be proved equivalent with the flops matched by name;
