@@ -55,101 +55,117 @@ The default list of ``PNR_PARTITIONS`` is vdf_issue, vdf_add, vdf_hold, vdf_cvt,
    * - vdf_unpack_convert
      - 1
      - 26,611
-     - 107
-     - 0
+     - 117
+     - 23
    * - vdf_unpack_lane
      - 3
      - 8,768
-     - 31
-     - -28
+     - 117
+     - 15
    * - vdf_unpack_glue
      - 1
      - 2,376
-     - 30
-     - -34
+     - 151
+     - -24
    * - vdf_mul_subtree
      - 3
      - 17,444
-     - 311
-     - -2
+     - 252
+     - 27
    * - vdf_mul_sum
      - 1
      - 28,836
      - 102
-     - -1
+     - 14
    * - vdf_mul_glue
      - 1
      - 35,979
-     - 86
-     - -16
+     - 99
+     - -10
    * - vdf_regfile_slice
      - 4
      - 13,587
-     - 251
-     - -6
+     - 221
+     - -5
    * - vdf_retire_glue
      - 1
      - 26,331
-     - 105
-     - -45
+     - 98
+     - -19
    * - vdf_elem_iter
      - 1
      - 31,794
-     - 266
-     - -9
+     - 278
+     - 29
    * - vdf_elem_prod
      - 1
      - 21,797
-     - 360
-     - -2
+     - 376
+     - 23
    * - vdf_elem_log
      - 1
      - 34,199
-     - 209
-     - -2
+     - 234
+     - 26
    * - vdf_elem_final
      - 1
      - 5,015
-     - 626
-     - -12
+     - 656
+     - -20
    * - vdf_elem_glue
      - 1
      - 9,743
      - 102
-     - -15
+     - 3
    * - vdf_glue
      - 1
-     - 1,168
-     - 54
-     - -24
+     - 1,140
+     - 102
+     - -20
 
 The figures come from the netlists of ``make synth-<partition>`` on this RTL, timed against the port budgets of this tree with ``syn/report_timing.tcl``, as the last step of ``make synth-<partition>`` does. A negative hold figure before layout is a port path that the hold repair after CTS fixes. The four instances of vdf_regfile_slice and the three of vdf_mul_subtree are one module each, laid out once.
 
 Port budgets
 ------------
 
-Every path between two partitions is timed in two layouts, so each boundary net gets one arrival time for setup and one for hold, which the driving partition must meet and the receiving partition may assume. ``syn/constraint.sdc`` gives a partition output the output delay ``T - A`` and a minimum of ``-H``, and a partition input the input delay ``A + 30 ps`` and a minimum of ``H - 10 ps``, where ``T`` is the period. All of them count from the clock edge at the partition's clock pin, without the tree's latency.
+Every path between two partitions is timed in two layouts, so each boundary net gets one arrival time ``A`` for setup and one ``H`` for hold, which the driving partition must meet and the receiving partition may assume. ``syn/constraint.sdc`` gives a partition output the output delay ``T - A`` and a minimum of ``-H``, and a partition input the input delay ``A + 30 ps`` and a minimum of ``H``, where ``T`` is the period. The 30 ps are the wire between the two partition pins. Port delays refer to two virtual clocks with no latency, ``port_in`` for inputs and ``port_out`` for outputs. Every input is driven by the flow's port buffer (BUFx2) and every output loads 2 fF, the receiving port buffer and a short wire.
 
-A path that leaves the driving partition at its latest arrival ``A`` meets the period when the receiving partition meets its own check, because the receiving check starts from ``A`` plus the wire. A path through a glue partition crosses two boundaries and is split the same way at each. The split holds under two conditions that the block's own clock tree and wiring must meet: the tree delivers the clock to the clock pin of every partition within 10 ps of each other, and the wire between two partition pins adds at most 30 ps. Hold composes the same way, with the earliest arrival ``H``.
+The block's clock tree is taken to balance the partitions. Every partition's flops see the clock at 150 ps at the slow corner and at 60 ps at the fast corner, measured on the midpoint of the partition's own latency range, so a partition's own skew stays its own. Before CTS the clock carries 150 ps as ideal latency. After CTS, ``syn/cts_ports.tcl`` measures the midpoint of the partition's tree at each corner and moves the port clocks by its difference from the assumed latency, before the flow's first timing repair. OpenSTA uses the early latency of a clock where it captures a setup check or launches a hold check, and the late latency otherwise, so the shifts are set as below.
 
-``make budgets`` computes ``A`` and ``H`` from the synthesized netlists of every partition, joined through the parents that the glue steps write, and writes them into ``syn/vdf_budgets.tcl``. The table is committed and must be made again when a partition's ports or the logic next to them change. A partition port without an entry stops its timing and its layout. In the joined netlists every flop is given the assumed insertion delay of 150 ps as ideal latency, and every load behind a partition input that another partition drives is given the 30 ps of wire. The budget of a net is then taken at its driver:
+.. list-table::
+   :header-rows: 1
 
-* a net driven by a block input keeps the input delay of the interface, and a net whose only loads are block outputs keeps their output delay;
-* on any other net, the slack ``s`` of the worst path that leaves the driving partition through the net is shared between the two sides in proportion to their delay, counted from the tree's latency, with 200 ps added to each side, so that ``A = a + s (a - 150 ps + 200 ps) / (T - s + 400 ps)`` for the driver's latest arrival ``a``;
-* the 200 ps stand for what layout adds to a side whatever its logic depth (the wire to the pin, the buffers of a wide fan-out and the tree's skew), so that a port driven straight from a flop gets a share of the slack;
-* a net whose loads reach no timed endpoint gets ``A = T``;
-* ``H`` is the driver's earliest arrival at the fast corner with 60 ps of latency;
-* a module laid out once for several instances takes the tightest value of each side over its instances;
-* a port on a constant net has no path and no delay, and is marked ``-``.
+   * - Clock
+     - Early latency
+     - Late latency
+   * - ``port_in``
+     - fast-corner midpoint - 60 ps
+     - slow-corner midpoint - 150 ps
+   * - ``port_out``
+     - slow-corner midpoint - 150 ps
+     - fast-corner midpoint - 60 ps
 
-Along every path the arrival times grow from one boundary to the next, so the budgets of a glue partition leave its own logic at least the delay it has in the joined netlists. ``make synth-<partition>`` times a partition against its budgets, and a negative slack there shows a budget that the netlist cannot meet.
+The setup checks of inputs and outputs then use the slow-corner shift, the hold checks the fast-corner one, and a path from an input to an output of the same partition sees no shift. The flow writes these latencies into the SDC of every later stage.
 
-The flow writes the SDC out again after synthesis, and its writer drops ``-network_latency_included``. Before CTS the flow therefore times the ports as if the clock had no latency, which is pessimistic for inputs and optimistic for outputs by 150 ps. From CTS on every check uses the propagated clock, and the ideal latency no longer applies.
+The skew of the block's tree is allowed as 10 ps of clock uncertainty from ``port_in`` to the partition's clock, for setup and for hold. A path through a glue partition is therefore charged the skew once, at the flops that capture it.
+
+The split holds under two conditions that the block's own clock tree and wiring must meet. The tree must put the midpoint of every partition's flops at the same time within 10 ps at each corner, and the wire between two partition pins must add at most 30 ps. A path that leaves the driving partition by its latest arrival ``A`` then meets the period whenever the receiving partition meets its own check, because that check starts from ``A`` plus the wire and allows for the skew. Hold composes the same way, from the earliest arrival ``H``. The budgets are slow-corner arrival times and hold at both corners, so setup at the fast corner is pessimistic on port paths.
+
+``make budgets`` synthesizes every partition, adds the port buffers that the flow inserts before placement (``syn/buffer_ports.tcl``), joins the netlists through the parents that the glue steps write, and writes ``A`` and ``H`` into ``syn/vdf_budgets.tcl``. The table is committed and must be made again when a partition's ports or the logic next to them change. A partition port without an entry stops its timing and its layout. In the joined netlists every flop has the assumed 150 ps as ideal latency, and every load behind a partition input that another partition drives has 40 ps added for the wire and the skew. Setup is timed twice. The second run adds 200 ps more to every crossing, so that each path counts the partitions it passes. The budget of a net is taken at its driver:
+
+* a net driven by a block input keeps the input delay of the interface, and a net whose only loads are block outputs keeps their output delay less the 30 ps of wire;
+* on any other net, the slack ``s`` of the worst path that leaves the driving partition through the net is shared among the partitions of that path in proportion to their delay, counted from the tree's latency, with 200 ps added for each partition, so that ``A = a + s (a' - 150 ps + 200 ps) / (T - s' + 200 ps)``, where ``a`` is the driver's latest arrival and ``a'`` and ``s'`` are its arrival and slack in the second run;
+* the 200 ps stand for what layout adds to a partition whatever its logic depth (the wire across it, the buffers of a wide fan-out and the tree's skew), so that a port driven straight from a flop and a glue partition that a path only passes through each get a share of the slack;
+* ``H`` is the driver's earliest arrival at the fast corner with 60 ps of latency and no wire, less half the hold slack, after the 10 ps of skew, of the paths that leave the driving partition through the net, so that each side keeps half the margin (a net driven by a block input keeps the minimum input delay of the interface);
+* a module laid out once for several instances takes the tightest value of each side over the instances whose net is timed;
+* a port on a constant net, an unloaded net or a net whose loads reach no timed endpoint has no bound and is marked ``-``.
+
+Along every path the arrival times grow from one boundary to the next, so the budgets of a glue partition leave its own logic at least the delay it has in the joined netlists. ``make synth-<partition>`` times a partition against its budgets, and a negative setup slack there shows a budget that the netlist cannot meet.
 
 Layout
 ------
 
-``make pnr`` takes each partition of ``PNR_PARTITIONS`` through detailed routing and the flow's final report. It then times the routed netlist with the parasitics that the final report extracts, at each corner (``make pnr-timing-<partition>``), and prints the table of ``syn/pnr_summary.py``. The cells of a layout include the tap cells and the buffers of timing repair.
+``make pnr`` takes each partition of ``PNR_PARTITIONS`` through detailed routing and the flow's final report. It then times the routed netlist with the parasitics that the final report extracts, at each corner (``make pnr-timing-<partition>``), and prints the table of ``syn/pnr_summary.py``. The timing reads ``syn/constraint.sdc`` with the committed budgets, not the flow's copy, and moves the port clocks again to the midpoints of the routed tree, which differ by a few picoseconds from those after CTS. The cells of a layout include the tap cells and the buffers of timing repair.
 
 Glue dies
 ~~~~~~~~~
@@ -159,7 +175,12 @@ A glue partition has many ports and few cells, and its port bits, at about 7 pin
 Hold repair
 ~~~~~~~~~~~
 
-A partition input is checked for hold against the earliest arrival of its net in the joined netlists, which includes the 60 ps that the budgets assume for the launching partition's tree at the fast corner. A port that feeds a flop directly therefore needs hold buffers only for the amount by which the partition's own tree exceeds that figure. ``syn/cts_hold.tcl`` raises the limit of buffers that the hold repair after CTS may add from the flow's 20% of the instances to 60%, because vdf_mul_glue, with its large die and deep tree, needs more than 20%.
+The hold repair after CTS works against the moved port clocks. Each side of a boundary keeps half the hold margin of the joined netlists, so a port needs hold buffers only where the partition's own tree spreads around its midpoint by more than that margin, or where the layout has a shorter path than the joined netlists. ``syn/config.mk`` sets a margin of 20 ps for setup and for hold in every timing repair before routing, because detailed routing changes the slack of both by about 10 ps against the estimate of global routing. The flow's limit of hold buffers, 20% of the instances, applies.
+
+Block timing
+~~~~~~~~~~~~
+
+``make pnr-timing-block PNR_DIRS="<folders>"`` times the routed partitions together, as an independent check of the port budgets. It links vdf_top from the parents of the glue steps, with the split units flattened, and the routed netlist of every partition, and reads each instance's extracted parasitics. A small top-level SPEF joins the two port nodes of every boundary net, because OpenSTA leaves them unconnected. The block's tree is modelled as the budgets assume: the wire from the clock port into each partition is given the target latency less the midpoint of that partition's own tree, at each corner in its own run, and the run stops if a midpoint misses the target by more than 0.5 ps. Every boundary arc gets the 30 ps of wire for setup, and the 10 ps of skew are taken off every path that crosses a boundary. The report gives the worst and total negative slack of paths inside one partition and of crossing paths, per corner, and the worst crossing paths. A partition of ``BLOCK_PARTITIONS`` without a routed layout in ``PNR_DIRS`` stops the run. For a test on part of the block, ``BLOCK_PARTITIONS`` may name the routed ones, and the others are then linked from the netlists of ``make budgets`` without parasitics. The whole block needs about 4 GB.
 
 Run times
 ~~~~~~~~~
@@ -210,9 +231,9 @@ In release 1.0, vdf_div and vdf_add gave different netlists from their layouts, 
 Source lookup paths
 -------------------
 
-The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest writer to ``o_cb_sb``. In the joined netlists both paths run from registers of vdf_issue back into vdf_issue, so the port budgets split one period between vdf_issue, the lookup and vdf_issue again. ``i_src_reg`` arrives at most 510 ps after the edge (540 ps with the wire), and the tightest bits of ``o_lsq_sb`` and ``o_cb_sb`` are required at 1,348 ps and 1,333 ps, which leaves the lookup about 800 ps.
+The source lookups of vdf_lsq and vdf_retire run from port to port. In vdf_lsq the path runs from ``i_src_reg`` through the register match, the pick of the youngest match and the data multiplexer to ``o_lsq_sb``. In vdf_retire (partition vdf_retire_glue) it runs from ``i_src_reg`` through the register match of the 16 CB entries and the pick of the youngest writer to ``o_cb_sb``. In the joined netlists both paths run from registers of vdf_issue back into vdf_issue, so the port budgets split one period between vdf_issue, the lookup and vdf_issue again. ``i_src_reg`` arrives at most 450 ps after the edge (480 ps with the wire), and the tightest bits of ``o_lsq_sb`` and ``o_cb_sb`` are required at 1,292 ps and 1,291 ps, which leaves the lookup about 810 ps.
 
-Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. Against the budgets, ``make synth-vdf_lsq`` gives +212 ps and ``make synth-vdf_retire_glue`` +105 ps at the slow corner before layout.
+Both picks are decided from registers alone (see *vdf_issue*, *Operand select* and *vdf_retire* in the microarchitecture manual). An entry is a candidate when no younger entry of the same register hides it, and the path from ``i_src_reg`` holds only one 5-bit compare, an AND and the data multiplexer. Against the budgets, ``make synth-vdf_lsq`` gives +194 ps and ``make synth-vdf_retire_glue`` +98 ps at the slow corner before layout.
 
 Generated tables
 ----------------

@@ -5,7 +5,7 @@ Vilaine-DFPU executes IEEE 754-2008 decimal64 and decimal128 arithmetic in the D
 
 The unit has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. Every signal is sampled at the rising edge.
 
-The block is timed at 384 MHz (2,604 ps) with every input, ``i_rst_n`` included, arriving at most 30% of the period after the rising edge and held at least 5% of the period after it, and with every output valid at most 70% of the period after the edge and read by logic with a delay of at least 5% of the period. The delays count from the clock edge at the block's clock pin, and the integrator must meet them at every port.
+The block is timed at 384 MHz (2,604 ps) with every input, ``i_rst_n`` included, arriving at most 30% of the period after the rising edge and held at least 5% of the period after it, and with every output valid at most 70% of the period after the edge and read by logic with a delay of at least 5% of the period. The delays count from a reference edge that the block's flops see 150 ps later at the slow corner and 60 ps later at the fast corner, and the integrator must meet them at every port. The block's own clock tree balances its partitions, so its insertion delay from ``i_clk`` to the flops is set by the deepest partition tree, whose midpoint lies about 350 ps after its clock pin at the slow corner (vdf_mul_glue). The integrator's clock tree must balance that insertion delay, as for any block with a tree of its own, so that the reference edge keeps its place relative to the flops.
 
 Tags and order
 --------------
