@@ -185,33 +185,33 @@ Block timing
 Run times
 ~~~~~~~~~
 
-The run times below are the wall-clock times of ``make pnr-<partition>`` for the layouts under the port budgets, with four or five layouts at a time on one machine of 8 cores and 23 GB, each with 2 or 3 cores. Detailed routing of vdf_lsq takes about 10 GB, of vdf_mul_glue 9 GB and of vdf_retire_glue 8 GB, and more of them at once than the memory holds are stopped by the machine.
+The run times below are the wall-clock times of ``make pnr-<partition>`` for the layouts of this tree, with up to five layouts at a time on one machine of 8 cores and 23 GB, each with 2 or 3 cores. They include the time that a detailed route waited until its memory fitted beside the others. Detailed routing takes about 15 GB for vdf_mul_glue, 10 GB for vdf_lsq and vdf_div, 9 GB for vdf_mul_sum, 8 GB for vdf_retire_glue and 4 GB for vdf_regfile_slice, and more of them at once than the memory holds are stopped by the machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Partition
      - Run time
-   * - vdf_issue
-     - 36 minutes
    * - vdf_cvt
-     - 8 minutes
-   * - vdf_mul_subtree
-     - 39 minutes
-   * - vdf_glue
-     - 9 minutes
-   * - vdf_hold
-     - 9 minutes
-   * - vdf_unpack_lane
-     - 14 minutes
-   * - vdf_mul_sum
-     - 59 minutes
-   * - vdf_unpack_convert
-     - 40 minutes
-   * - vdf_unpack_glue
      - 10 minutes
+   * - vdf_hold
+     - 18 minutes
+   * - vdf_unpack_lane
+     - 19 minutes
+   * - vdf_unpack_glue
+     - 23 minutes
    * - vdf_elem_final
-     - 11 minutes
+     - 31 minutes
+   * - vdf_elem_glue
+     - 34 minutes
+   * - vdf_mul_subtree
+     - 68 minutes
+   * - vdf_retire_glue
+     - 86 minutes
+   * - vdf_lsq
+     - 144 minutes
+   * - vdf_round
+     - 170 minutes
 
 Netlist checks
 --------------

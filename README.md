@@ -23,7 +23,7 @@ The interface is specified in the interface manual (*Interface*), the units in t
 
 This tree is release 1.0 of Vilaine-DFPU with the first two items of the later work of the requirements added: correctly rounded conversion between binary64 and decimal64, and residue checking of the adder and multiplier. It has every unit and feature of the requirements, listed under Features, and no data corruption or hang is known. On this tree `.ci/run` passes (`make lint`, `make elab`, `make test`, `make coverage`, `make formal`, `make formal-sim`, `make mutants` and `make accuracy`), and `make synth` meets setup and hold at the slow and fast corners for the whole block, with every port of the block, `i_rst_n` included, timed at 30% of the period. Each figure under Measured results names the make target that measured it.
 
-The layout partitions are timed against port budgets taken from the joined netlists, so that the two sides of every path between partitions share one period (*Implementation*, *Port budgets*). Under these budgets 10 of the 22 partitions have been laid out through detailed routing, and 4 of them miss timing (vdf_glue, vdf_unpack_glue and vdf_unpack_lane setup at the slow corner, vdf_elem_final hold at the fast corner). vdf_lsq, vdf_retire_glue and vdf_mul_glue reached detailed routing, and the other 9 have been laid out only under the former SDC, which gave every partition port 30% of the period and so allowed a path between two partitions more than one period. `make pnr` is therefore not closed on this tree.
+The layout partitions are timed against port budgets taken from the joined netlists, with port clocks that follow the block's balanced clock tree, so that the two sides of every path between partitions share one period (*Implementation*, *Port budgets*). Under the budgets of this tree 12 of the 22 partitions have been laid out through detailed routing, and 11 of them meet setup and hold at both corners. vdf_glue misses setup at the slow corner against its budget. `make pnr-timing-block`, which times the routed partitions together with their parasitics and the others as synthesized netlists, finds no failing path at either corner. The other 10 partitions have not been laid out under these budgets, so `make pnr` is not closed on this tree.
 
 Five figures are missed, and the known issues give the reason for each: a remainder whose quotient is longer than the precision takes one more cycle per digit, the LSQ has 16 entries instead of 8, an FMA stream with binary64 conversions mixed in loses one cycle per conversion, `.ci/run` takes longer than the half hour aimed at, and the layout is not closed under the port budgets. The rest of the later work of the requirements is not built: a two-lane decimal64 SIMD mode, pow and the trigonometric functions, and a radix-100 recurrence.
 
@@ -62,7 +62,8 @@ Every unit of the architecture is in RTL, wired into `vdf_top` and tested at the
 | `make elem-model` | Checks the bit-accurate model of the vdf_elem datapath against Python's decimal module (not in CI, because it takes 14 minutes on 2 cores). |
 | `make synth` | Synthesizes each unit alone and `vdf_top` with its units as black boxes with the OpenROAD flow for ASAP7 and times them at the slow (WC) and fast (BC) corners (not in CI, because it needs the OpenROAD flow and takes 35 minutes on 8 cores). |
 | `make budgets` | Synthesizes every layout partition, joins the netlists and writes the setup and hold arrival time of every partition port into `syn/vdf_budgets.tcl`, which the SDC reads (not in CI, because it needs the OpenROAD flow; it must run again when a partition's ports or the logic next to them change). |
-| `make pnr` | Lays out each partition of `PNR_PARTITIONS` through detailed routing and times it with extracted parasitics at both corners (not in CI, because one partition takes 20 minutes to 4 hours). |
+| `make pnr` | Lays out each partition of `PNR_PARTITIONS` through detailed routing and times it with extracted parasitics at both corners (not in CI, because one partition takes 10 minutes to 2 hours). |
+| `make pnr-timing-block PNR_DIRS=<folders>` | Times the routed partitions together with their parasitics at both corners, with the block's tree balancing the partitions, and reports the paths inside and between partitions (not in CI, because it needs every layout). |
 | `make netlist-check-<partition> GOLD_SYNTH=<folder>` | Checks that the netlist of `make synth-<partition>` is the same as, or equivalent to, the one that was laid out (not in CI, because it needs the netlists of the flow). |
 
 CI runs `.ci/run`, which calls `make lint elab test coverage formal formal-sim mutants accuracy` and prints the time of each target. The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69 with `read_slang`, Python 3.11, gcc and ccache. The proofs and equivalence checks use eqy and sby with the solvers bitwuzla and yices-smt2 (Yices 2). `make synth`, `make pnr` and `make gate` need `FLOW_HOME` to name the `flow` folder of the OpenROAD flow scripts, and OpenROAD 26Q2, OpenSTA 3.1.0 and Icarus Verilog 13.0 on the path.
@@ -125,7 +126,7 @@ Pairs of figures are decimal64 and decimal128.
 | closest binary64 to decimal64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 90.7 (0x1733E07D2C0CB1E9) | `make bin-search` |
 | closest decimal64 to binary64 source to a rounding boundary, over the exactness threshold of vdf_bin | at least 1 | 8.4e11 (3743626360493413E-165) | `make bin-search` |
 
-The accuracy figures were measured by `make accuracy` in `.ci/run` on commit cb2cfb1, whose RTL is that of this tree, and are the same as before residue checking.
+The accuracy figures were measured by `make accuracy` in `.ci/run` on commit fa518c1, whose RTL is that of this tree, and are the same as before residue checking.
 
 ### Datapath check
 
@@ -135,7 +136,7 @@ The accuracy figures were measured by `make accuracy` in `.ci/run` on commit cb2
 | inexact effective subtractions of add, subtract and FMA, every alignment distance, direction, format and encoding | no cause 8, every result as the reference model | 15,376 operations, none | `make test` | top_residue_subtract |
 | silent flips of digit registers (BCD and BCD-4221 data, multiples and multiplier digits) | none | none of 8,814 classified (209 masked and 1,639 detected in vdf_add, the holding line and vdf_round, 523 and 5,585 in vdf_mul, 816 detected in the borrowed passes, 42 detected in the directed cases, whose 2 other flips are flushed before commit) | `make test` | top_fault_add, top_fault_mul, top_fault_pass, top_fault_directed |
 | bits of the checked registers flipped in CI | every bit at least once | every bit of every register of the fault table | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
-| time of the four fault tests on 2 cores | at most 3 minutes | 63.3 s (11.4, 40.4, 10.6 and 0.9 s) | `make test` | top_fault_* |
+| time of the four fault tests on 2 cores | at most 3 minutes | 77.2 s (13.9, 49.7, 13.0 and 0.6 s, with a load average of about 15) | `make test` | top_fault_* |
 | silent flips of residue, alignment, selection and control registers | counted and printed | 7 of 1,213 classified (see the known issues) | `make test` | top_fault_add, top_fault_mul, top_fault_pass |
 | review findings 16 to 19 with their flips, cause 8 priority, bypass, flush, both commit lanes and reset | detected, or no trap after a flush | all as expected | `make test` | top_fault_directed |
 | residue tree at every length from 1 to 70 digits in both digit codes | no mismatch | 29,040 checks, none failed | `make test` | unit_residue |
@@ -148,10 +149,10 @@ The fault figures are the counts that the four fault tests print in `make test` 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RTL line coverage | 90% | 97.9% (3,206 of 3,276) | `make coverage` |
-| RTL branch coverage | 90% | 99.9% (1,507 of 1,509) | `make coverage` |
+| RTL branch coverage | 90% | 99.9% (1,509 of 1,511) | `make coverage` |
 | cover points of the top level | every point hit | 46 of 46 | `make coverage` |
 
-Coverage was measured by `make coverage` in `.ci/run` on commit cb2cfb1, whose RTL, tests and exclusions are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the two unhit branch arms are those of the pass-verdict condition in vdf_bin's stage records, a block that Verilator also counts only at time 0.
+Coverage was measured by `make coverage` in `.ci/run` on commit fa518c1, whose RTL, tests and exclusions are those of this tree, over all tests, counted from the first release of reset. The figures are taken after 66 listed exclusions (1,607 lines and 1,361 branch arms, most of them the generated constant tables). Before residue checking every line and branch was hit or excluded. The unhit lines of this tree are mostly the constant functions of vdf_residue and the residue table of vdf_mul, which run only at elaboration, and blocks of vdf_mul_subtree, vdf_mul_array, vdf_bin and vdf_round that Verilator counts only at time 0, as for the excluded blocks. They have not been excluded, because each would need its reason checked, and the two unhit branch arms are those of the pass-verdict condition in vdf_bin's stage records, a block that Verilator also counts only at time 0.
 
 ### Formal
 
@@ -174,7 +175,7 @@ The commit bound holds when results arrive within 6 cycles and a ready head comm
 | control outputs of the whole-block netlist | every control output known | 9,070 checks passed, 0 failed | `make gate` |
 | results of the whole-block netlist | every result as the reference model | 156 checks passed, 0 failed | `make gate` |
 
-The netlists are those of `make synth` on commit 47ece12 with vdf_hold of commit aeaa062, which have the cell and area figures of *Synthesis*, and the reference model finds no cause 8 among their results. `make gate` has not been run on the netlists of this tree. The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
+The netlists are those of `make synth` on this tree's RTL (see *Synthesis*), and the reference model finds no cause 8 among their results. The run goes from X through one reset cycle, then runs 31 operations on both lanes, 6 of them binary64 conversions, with 9 paired dispatches, a flush, 2 traps and 4 store holds under backpressure. Every paired dispatch, flush, trap and held store was sent, and the same run without reset is caught.
 
 ### Mutants
 
@@ -185,64 +186,76 @@ The netlists are those of `make synth` on commit 47ece12 with vdf_hold of commit
 | mutants waived | at most two | 2 (M56, M71) | `make mutants` |
 | planted bugs caught | every planted bug caught | 7 of 7 (P01 to P07) | `make mutants` |
 
-The deliberate test bugs of the table have 102 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. M99 to M114 were drawn from the lines that residue checking added, with vdf_round, vdf_round_pkg, vdf_round_bin, vdf_elem, vdf_bin and vdf_mul as control files. P06 and P07 are planted by hand: a subtract prediction that ignores the left-out carry, which `top_residue_subtract` catches, and multiply records without a check, which `top_fault_mul` catches. M110 is caught by a directed case of `top_fault_directed` that expects cause 8 for a single flip above the first-pass merge, which the campaign drops whole. The figures come from `.ci/run` on commit cb2cfb1, whose RTL and tests are those of this tree.
+The deliberate test bugs of the table have 102 rows in vdf_issue, vdf_unpack, vdf_add, vdf_mul, vdf_div, vdf_elem, vdf_cvt, vdf_bin, vdf_round, vdf_lsq and vdf_retire, and none in vdf_hold or vdf_top. Each draw takes half its rows from control and half from datapath files, except the draws over the two producer lookups, which added control lines only. M99 to M114 were drawn from the lines that residue checking added, with vdf_round, vdf_round_pkg, vdf_round_bin, vdf_elem, vdf_bin and vdf_mul as control files. P06 and P07 are planted by hand: a subtract prediction that ignores the left-out carry, which `top_residue_subtract` catches, and multiply records without a check, which `top_fault_mul` catches. M110 is caught by a directed case of `top_fault_directed` that expects cause 8 for a single flip above the first-pass merge, which the campaign drops whole. The figures come from `.ci/run` on commit fa518c1, whose RTL and tests are those of this tree.
 
 ### Synthesis
 
-"Alone" is the unit synthesized and timed by itself against the budgets of its ports (*Implementation*, *Port budgets*), with the clock tree's assumed 150 ps as ideal latency and 60 ps for hold. A hold figure alone below 0 is a port path that the hold repair after CTS fixes. "In vdf_top" is the slack of its endpoints in the joined netlists of the whole block, timed with the ports of `vdf_top` only.
+"Alone" is the unit synthesized and timed by itself against the budgets of its ports (*Implementation*, *Port budgets*), with 150 ps of ideal clock latency for setup and 60 ps for hold. A hold figure alone below 0 is a port path that the hold repair after CTS fixes. "In vdf_top" is the slack of its endpoints in the joined netlists of the whole block, timed with the ports of `vdf_top` only.
 
 | Design | Cells | Area (um^2) | Setup WC alone (ps) | Hold BC alone (ps) | Setup WC in vdf_top (ps) | Hold BC in vdf_top (ps) |
 |---|---|---|---|---|---|---|
-| vdf_issue | 12,374 | 1,628 | 98 | -21 | 661 | 37 |
-| vdf_unpack | 54,781 | 7,045 | 127 | -27 | 762 | 48 |
-| vdf_add | 19,096 | 2,587 | 59 | -4 | 665 | 37 |
-| vdf_hold | 4,528 | 719 | 48 | -4 | 1,665 | 50 |
-| vdf_mul | 122,796 | 16,270 | 102 | -8 | 727 | 37 |
-| vdf_div | 34,459 | 3,867 | 37 | -7 | 37 | 47 |
-| vdf_elem | 104,739 | 11,467 | 102 | -4 | 318 | 47 |
-| vdf_cvt | 2,365 | 388 | 96 | -1 | 1,660 | 49 |
-| vdf_bin | 22,824 | 2,788 | 96 | -3 | 1,496 | 50 |
-| vdf_round | 27,652 | 3,282 | 209 | -3 | 209 | 49 |
-| vdf_retire | 84,072 | 9,767 | 108 | -19 | 575 | 50 |
-| vdf_lsq | 33,727 | 3,948 | 212 | -28 | 1,033 | 52 |
-| vdf_top glue | 1,181 | 149 |  |  | 940 | 233 |
-| whole block | 524,594 | 63,906 |  |  | 37 | 37 |
+| vdf_issue | 12,374 | 1,628 | 115 | -1 | 661 | 37 |
+| vdf_unpack | 54,781 | 7,045 | 137 | 15 | 762 | 48 |
+| vdf_add | 19,096 | 2,587 | 59 | 14 | 665 | 37 |
+| vdf_hold | 4,544 | 731 | 112 | 29 | 1,707 | 50 |
+| vdf_mul | 122,796 | 16,270 | 102 | -1 | 727 | 37 |
+| vdf_div | 34,459 | 3,867 | 37 | 23 | 37 | 47 |
+| vdf_elem | 104,739 | 11,467 | 102 | 24 | 318 | 47 |
+| vdf_cvt | 2,365 | 388 | 108 | 23 | 1,660 | 49 |
+| vdf_bin | 22,824 | 2,788 | 109 | 26 | 1,496 | 50 |
+| vdf_round | 27,652 | 3,282 | 208 | 28 | 209 | 49 |
+| vdf_retire | 84,072 | 9,767 | 74 | -11 | 575 | 50 |
+| vdf_lsq | 33,727 | 3,948 | 194 | -1 | 1,033 | 52 |
+| vdf_top glue | 1,147 | 135 |  |  | 940 | 233 |
+| whole block | 524,576 | 63,904 |  |  | 37 | 37 |
 
 | Whole block | Setup worst (ps) | Setup total negative (ps) | Hold worst (ps) | Hold total negative (ps) |
 |---|---|---|---|---|
 | WC | 37 | 0 | 71 | 0 |
 | BC | 992 | 0 | 37 | 0 |
 
-These figures come from `make synth` on commit 1cf8965, whose RTL and SDC are those of this tree. Its netlists are the same, without comments and attributes, as those of `make synth` on commit 797a653, before the port budgets, because the SDC sets only the clock period for synthesis. `make gate` was not run again on them (see *Gate level*). The whole block meets 384 MHz at both corners with `i_rst_n` timed at 30% of the period like every other input. The worst setup path is still the residual of vdf_div (+37 ps). Residue checking grew the block by 19,264 cells over the 505,330 of the tree without it (`make synth` on commit abf2832), against the 20,000 of its budget. vdf_bin with its tables takes 22,824 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits.
+These figures come from `make synth` on commit 5fd9926, whose RTL, SDC and budgets are those of this tree. vdf_hold and the glue of vdf_top were synthesized on that commit, and the other units on commit 0340835, whose RTL for them is the same. The whole block meets 384 MHz at both corners with `i_rst_n` timed at 30% of the period like every other input. The worst setup path is still the residual of vdf_div (+37 ps). Zeroing the holding line's record while it is not valid added 16 cells to vdf_hold and removed 34 from the glue of vdf_top. Residue checking grew the block by 19,246 cells over the 505,330 of the tree without it (`make synth` on commit abf2832), against the 20,000 of its budget. vdf_bin with its tables takes 22,824 cells against the 25,000 of its budget, and its two constant tables hold 23,256 bits against 24 kbits.
 
 ### Layout
 
-Each partition is laid out by `make pnr` and timed at both corners by `make pnr-timing-<partition>`, which reads the routed netlist with its extracted parasitics and the port budgets of this tree. The table gives every partition laid out under the budgets, on commit 1cf8965 or 5690231, whose RTL, SDC and budgets are those of this tree (5690231 raised the hold-buffer limit again, which changes a layout only where the limit is reached). The cells include the tap cells and the buffers of timing repair. No partition has an unrouted net or a router DRC violation.
+Each partition is laid out by `make pnr` and signed off at both corners by `make pnr-timing-<partition>`, which reads the routed netlist with its extracted parasitics, `syn/constraint.sdc` and the budgets of this tree, and moves the port clocks to the midpoints of the routed tree. The partitions laid out on commit 11bd8f6 have the RTL of this tree, and the budgets of up to 218 of their ports have moved since by at most 46 ps, so the table gives them signed off against this tree's budgets. The cells include the tap cells and the buffers of timing repair, and no partition has an unrouted net or a router DRC violation. The tree latency is the range of clock arrival over the flops at each corner. The port clock shift is the amount by which sign-off moves the port clocks for setup and for hold (*Implementation*, *Port budgets*).
 
-| Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC setup total (ps) | BC hold worst (ps) | BC hold total (ps) | WC hold worst (ps) | BC setup worst (ps) | Tree latency WC, BC (ps) |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| vdf_issue | 1cf8965 | 14,694 | 1,824 | 56% | 27 | 0 | 14 | 0 | 11 | 182 | 152-198, 85-110 |
-| vdf_cvt | 5690231 | 3,029 | 431 | 56% | 70 | 0 | 4 | 0 | 9 | 211 | 120-146, 60-72 |
-| vdf_hold | 5690231 | 5,504 | 797 | 56% | 10 | 0 | 21 | 0 | 14 | 146 | 130-157, 66-78 |
-| vdf_unpack_convert | 5690231 | 27,926 | 3,542 | 52% | 43 | 0 | 33 | 0 | 37 | 191 | 147-194, 81-109 |
-| vdf_mul_subtree | 1cf8965 | 19,305 | 2,364 | 53% | 248 | 0 | 31 | 0 | 16 | 224 | 124-162, 71-95 |
-| vdf_mul_sum | 5690231 | 30,294 | 3,839 | 52% | 32 | 0 | 26 | 0 | 47 | 49 | 169-215, 98-122 |
-| vdf_glue | 5690231 | 4,439 | 348 | 4% | -67 | -5,511 | 2 | 0 | 39 | 89 | no flops |
-| vdf_unpack_glue | 5690231 | 5,891 | 571 | 7% | -44 | -2,035 | -8 | -473 | 21 | 4 | 122-162, 70-93 |
-| vdf_unpack_lane | 5690231 | 9,155 | 1,133 | 52% | -25 | -25 | -7 | -8 | 20 | -20 | 110-137, 60-75 |
-| vdf_elem_final | 5690231 | 5,520 | 562 | 53% | 533 | 0 | -16 | -181 | 35 | 536 | 100-122, 47-56 |
+| Partition | Commit | Cells | Area (um^2) | Utilization | WC setup worst (ps) | WC setup total (ps) | BC hold worst (ps) | BC hold total (ps) | WC hold worst (ps) | BC setup worst (ps) | Hold buffers | Tree latency WC, BC (ps) | Port clock shift setup, hold (ps) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| vdf_hold | 2b4c8c1 | 5,613 | 812 | 56% | 33 | 0 | 43 | 0 | 15 | 200 | 271 | 129-147, 65-76 | -12, 11 |
+| vdf_cvt | 11bd8f6 | 3,264 | 449 | 59% | 55 | 0 | 43 | 0 | 18 | 200 | 275 | 118-136, 60-71 | -23, 5 |
+| vdf_round | 5fd9926 | 27,896 | 3,288 | 50% | 63 | 0 | 47 | 0 | 23 | 323 | 152 | 136-175, 77-108 | 5, 32 |
+| vdf_lsq | 5fd9926 | 33,688 | 4,010 | 51% | 51 | 0 | 53 | 0 | 34 | 143 | 0 | 181-206, 107-124 | 44, 56 |
+| vdf_unpack_lane | 11bd8f6 | 9,185 | 1,134 | 52% | 68 | 0 | 30 | 0 | 14 | 201 | 53 | 106-128, 58-73 | -33, 5 |
+| vdf_unpack_glue | 11bd8f6 | 6,564 | 587 | 7% | 24 | 0 | 14 | 0 | 17 | 119 | 1,022 | 120-147, 69-89 | -16, 19 |
+| vdf_mul_subtree | 5fd9926 | 19,535 | 2,380 | 53% | 172 | 0 | 55 | 0 | 14 | 169 | 1,028 | 124-146, 71-88 | -15, 20 |
+| vdf_mul_sum | 11bd8f6 | 29,788 | 3,806 | 52% | 57 | 0 | 24 | 0 | 23 | 53 | 593 | 167-199, 95-120 | 33, 48 |
+| vdf_retire_glue | 5fd9926 | 27,604 | 3,425 | 52% | 45 | 0 | 18 | 0 | 19 | 183 | 375 | 164-192, 94-111 | 28, 43 |
+| vdf_elem_final | 5fd9926 | 5,518 | 562 | 53% | 600 | 0 | 26 | 0 | 14 | 599 | 5 | 99-120, 47-56 | -40, -9 |
+| vdf_elem_glue | 5fd9926 | 11,422 | 1,315 | 27% | 53 | 0 | 29 | 0 | 20 | 197 | 5 | 122-153, 67-89 | -12, 18 |
+| vdf_glue | 5fd9926 | 4,628 | 362 | 4% | -59 | -611 | 10 | 0 | 66 | 99 | 217 | no flops | no flops |
 
-The tree latency is the range of clock arrival over the flops at each corner, against the 150 ps and 60 ps that the budgets assume. vdf_lsq and vdf_retire_glue reached detailed routing, and the other partitions have not been laid out under the budgets (see the known issues). Their layouts under the former SDC, which gave every port 30% of the period, are in the history of the tree and show no path between partitions, so they are not listed.
+vdf_issue, vdf_add, vdf_bin, vdf_div, vdf_unpack_convert, vdf_mul_glue, vdf_regfile_slice, vdf_elem_iter, vdf_elem_prod and vdf_elem_log have not been laid out under the budgets of this tree (see the known issues). The deepest tree is that of vdf_mul_glue, whose midpoint was about 350 ps at the slow corner after CTS, and the interface manual gives the block's insertion delay that it sets.
+
+`make pnr-timing-block` timed the 12 routed partitions above together with their parasitics, and the other partitions as the synthesized netlists of `make budgets` without parasitics, with the block's tree balancing every partition at 150 ps (WC) and 60 ps (BC), 30 ps of wire on every boundary arc and 10 ps of skew off every crossing path. It took 4.9 minutes and 3.4 GB. The worst path inside a partition is the residual of vdf_div, a synthesized netlist. The worst crossing setup path runs from the valid bit of vdf_add through the holding line and vdf_glue into vdf_round (+128 ps), and the worst crossing hold paths run from block inputs into synthesized partitions (+2.5 ps at WC), or into routed ones (+9.1 ps).
+
+| Corner | Check | Paths inside a partition, worst (ps) | Paths between partitions, worst (ps) | Total negative (ps) |
+|---|---|---|---|---|
+| WC | setup | 37.0 | 127.6 | 0 |
+| WC | hold | 56.0 | 2.5 | 0 |
+| BC | setup | 1375.8 | 830.3 | 0 |
+| BC | hold | 26.2 | 54.7 | 0 |
+
+The path of vdf_glue that misses its budget, from the holding line's record to the round input, meets the period in this run, with vdf_round laid out and vdf_add synthesized. No ECO or metal-change scripts exist for any layout.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt` run in `make test` and are reported there without failing CI.
 
-- The layout is not closed under the port budgets, the first attempt at it (*Layout*). Of the partitions laid out, vdf_glue misses setup at the slow corner by 67 ps, where the valid bit of the holding line selects the round input of some 300 bits through four levels of fan-out buffers that the joined netlists do not have. vdf_unpack_glue misses it by 44 ps on feed-through paths from the lane outputs to `o_upk`, whose share of the slack is small. vdf_unpack_lane misses setup by 25 ps and hold by 7 ps because of the budget rule for modules with several instances (next line), and vdf_elem_final misses hold at the fast corner by 16 ps on port paths that the hold repair before routing left. vdf_mul_glue had -160 ps of setup after CTS at outputs driven straight from flops, where its tree adds more than the 150 ps that the budgets assume, and needed 8,428 hold buffers, and its detailed route was stopped by the machine's memory limit. vdf_lsq and vdf_retire_glue, whose source lookups the budgets tighten most, meet setup and hold after global routing (+53 and +31 ps, and +0.1 and +1.4 ps, in the flow's metrics), but their detailed routing did not finish. vdf_div, vdf_bin, vdf_round, vdf_add, vdf_regfile_slice, vdf_elem_iter, vdf_elem_prod, vdf_elem_log and vdf_elem_glue have not been laid out under the budgets. Closing it needs RTL changes on the failing paths, such as copies of the holding line's valid bit, and clock trees whose insertion delay the block balances.
-- The port budgets leave gaps that a review of the scheme found and that this tree does not close (*Implementation*, *Port budgets*). A module with several instances takes the latest input arrival over its instances, and a net without a timed load gets the whole period, so an input of vdf_unpack_lane that is untimed in one lane and timed in another is given the whole period. The partitions are timed with no load on their outputs and ideal slews on their inputs, which leaves 12 to 34 ps of a path in the joined netlists outside both checks. The 10 ps of tree skew are allowed for hold only, and the wire from a partition pin to a block output pin has no allowance. The budgets also rest on two conditions that no layout checks: the block's clock tree reaches every partition's clock pin within 10 ps, and a wire between partitions adds at most 30 ps.
-- The budgets assume that every partition's tree adds 150 ps at the slow corner and 60 ps at the fast one. The layouts measure 100 to 215 ps and 47 to 122 ps (`make pnr-timing-<partition>`), and a partition whose tree is deeper than the assumption loses the difference on its flop-driven outputs and needs hold buffers on its port-fed flops.
-- `make budgets` run again in a fresh build on this tree gave 11 of the 33,906 entries of `syn/vdf_budgets.tcl` differently (ports of vdf_elem_final, vdf_elem_glue, vdf_elem_log and vdf_unpack_glue), probably because the glue step does not always write the same file for the same RTL (*Implementation*, *Netlist checks*). The committed table is the one that the layouts of this tree used, and the cause has not been checked.
-- Before CTS the flow times partition ports as if the clock had no latency, because its SDC writer drops `-network_latency_included`. That is 150 ps pessimistic for inputs and optimistic for outputs until CTS, after which every check uses the propagated clock.
+- The layout is not closed, after the second and last attempt at closing it under port budgets (*Layout*). vdf_glue misses setup at the slow corner by 59 ps against its budget on the round merge, from the holding line's record to the round input. The glue is a die of 100 um whose port bits set its size, and its feed-through paths cross it through about 100 ps of wire and buffers, while the budgets give a partition that a path only crosses a small share of the path's slack. The same path meets the period in `make pnr-timing-block`. Closing it against the budgets needs the round merge moved into vdf_round, or a fixed share for each partition on a path, and the second changes every budget and so every layout. vdf_issue, vdf_add, vdf_bin, vdf_div, vdf_unpack_convert, vdf_mul_glue, vdf_regfile_slice, vdf_elem_iter, vdf_elem_prod and vdf_elem_log have not been laid out under the budgets of this tree. Detailed routing of the large partitions takes 8 to 15 GB each, so the machine's 23 GB let only two run at once, and the layouts had to be started again twice as the budgets were corrected. vdf_mul_glue needs about 15 GB in detailed routing and was stopped by the memory limit twice.
+- The budgets and `make pnr-timing-block` rest on two conditions on the block's own tree and wiring, which no layout here checks, because the block has no top-level layout (*Implementation*, *Port budgets*). The tree must put the midpoint of every partition's flops at the same time within 10 ps at each corner. The partition trees have latency ratios between the fast and slow corner of 0.55 to 0.70, so a tree balanced at the slow corner would leave them 20 to 51 ps apart at the fast corner, of which only 10 ps are charged. The wire between two partition pins must add at most 30 ps, which a BUFx2 port buffer meets for about 50 um of wire.
+- The glue step numbers the unnamed ports of a glue (n1 to n6) in an order that changes from run to run, and can change the order of its ports, because Yosys's submod and splitnets visit wires in the order of their memory addresses. That is why a fresh `make budgets` gave some entries of `syn/vdf_budgets.tcl` differently. The layouts of vdf_unpack_glue and vdf_elem_glue numbered their unnamed ports otherwise than the committed table, so `make pnr-timing-<partition>` applies the entries of some of those ports to others. Timed with the entries matched to the nets that they connect, both still meet setup and hold (vdf_elem_glue +53 ps setup and +37 ps hold). A glue step that names those ports by the partition pins that they drive gives the same files in six builds, but it renumbers the ports of every glue, which needs new budgets and new glue layouts, so it is not in this tree.
+- The port budgets are slow-corner arrival times used at both corners, because one SDC serves both, so setup at the fast corner is pessimistic on port paths, and hold at the slow corner uses the fast-corner shift of the port clocks.
 - The datapath check covers operations on finite operands with a finite or zero result, as the architecture defines it (*Interface*, *Datapath check*). A flip in the payload of a NaN result, or in any register of an operation with a NaN or infinite operand, commits a wrong result without a trap. The fault campaign therefore flips only covered operations, and counted 1,445 skipped operations in its three campaigns.
 - The fault campaign found 7 silent flips outside the digit registers, which the check does not promise to catch: 3 of `u_add.s1_eff_sub_r` and 1 of `u_add.s1_a_is_hi_r` on compare and minimum, whose flipped select takes the other operand or sign with a consistent residue, 2 of the exponent register `u_add.s1_hi_exp_r`, which moves the result exponent, and 1 of `u_mul.u_sum.norm_negative_r`, which picks the sign of the result (`make test`, top_fault_add and top_fault_mul). A flip of a sticky bit of an effective addition, or of the pass kind that tells the low pass of a decimal128 multiply to merge the high pass, can be silent in the same way (the second when the high product's residue is 0), although the campaign has not seen one.
 - The fault tests run with every RTL assertion off, because a flip breaks data invariants that the assertions state for fault-free operation, and Verilator 5.052 ignores the scope argument of `$assertoff`. The scoreboard and the invariant monitors stay on.
@@ -270,7 +283,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_failures.txt
 - The cover tasks of the proofs are not in CI, because they take about 15 minutes for vdf_retire.
 - The step registers of vdf_elem_prod and the operation word of vdf_elem are reset, although no step reads them before the first load. Synthesis folds the hold of the registers that they feed into their update logic, and unloaded flops would leave the result unknown in a netlist simulation started from X. Other registers without reset could hide the same effect on paths that `make gate` does not reach.
 - `top_smoke` has not run on the netlists of every unit at once, because the Verilator build of the whole netlist had not finished after 47 minutes. `make gate` runs its shorter Icarus test on the whole netlist instead.
-- `.ci/run` took 3,337 s (55.6 minutes) on 2 cores with an empty HOME (commit cb2cfb1), against the half hour that the requirements aim at. It ran pinned to 2 cores while layouts and synthesis loaded the other cores of the machine, with a load average of about 14, so the figure is longer than on an idle machine (2,057 s before residue checking). It is inside the 120 minutes of CI. `make test` took 618 s of it, over its ten minutes, `make mutants` 1,510 s and `make accuracy` 1,091 s, and those targets have not been shortened (*Verification*, *Continuous integration*).
+- `.ci/run` took 4,398 s (73.3 minutes) on 2 cores with an empty HOME (commit fa518c1), against the half hour that the requirements aim at. It ran pinned to 2 cores while layouts loaded the other cores of the machine, with a load average of 13 to 17, so the figure is longer than on an idle machine (2,057 s before residue checking). It is inside the 120 minutes of CI. `make test` took 769 s of it, over its ten minutes, `make mutants` 2,357 s and `make accuracy` 1,014 s, and those targets have not been shortened (*Verification*, *Continuous integration*).
 - `make test` runs the coverage-instrumented testbenches of `make coverage`, compiled at -O1 or -O0, and `make accuracy` runs its own build of the top-level testbench without line coverage. The mutant builds of `make mutants` rely on ccache for their speed. A mutant that renames a temporary of the generated root header (M39) misses the cache and rebuilds its testbench whole.
 - The top-level core model makes no random flush while a remainder is in flight, and its watchdog then allows 15,000 cycles without progress. A remainder at a large exponent difference runs for thousands of cycles and would otherwise be flushed and dispatched again without end. Flushes reach a remainder in vdf_div only where a test places them (`top_div_flush_finish`, `top_stress` and the flushes that a test sets on an operation).
 - The top-level testbench checks only the tags of reports for operations younger than an operation that is expected to trap, because they are flushed afterwards.
